@@ -148,7 +148,8 @@ A frame matches an entry when every one of these holds:
 
 The lowest matching index wins. A frame is identified once, from its first
 16 octets when those have arrived, or from all its octets at its last beat
-when it is shorter. A frame shorter than 16 octets is never VLAN tagged.
+when it is shorter. A frame shorter than 16 octets is never VLAN tagged. A
+frame completed with zero octets is identified from its completed octets.
 The receive ports are identified ahead of host transmit, round-robin between
 them, so a host frame waits for identification while both ports keep the
 table busy (Latency and throughput).
@@ -200,9 +201,11 @@ Each port has a transmit FIFO of 256 words of 32 octets. A frame of n
 octets as sent occupies ceil(n / 32) words, and a FIFO holds at most 32
 frames. A frame is admitted only when every FIFO of its final mask has room
 for its whole length and a free frame slot, and it reserves that room at
-admission, so a copy is never cut short. Until then the host input is held
-(``htx_tready`` low). One slow port therefore stalls the host only when its
-FIFO cannot take the next frame. A frame's words and its slot are free again at the latest 4 cycles after its
+admission, so a copy is never cut short. Before admission a frame passes a
+front buffer of 8 beats and 4 frames, so while a port FIFO has no room the
+host input takes up to that much of the following frames, and it is held
+(``htx_tready`` low) only when that buffer is full. One slow port therefore
+stalls the host only when its FIFO cannot take the next frame. A frame's words and its slot are free again at the latest 4 cycles after its
 last beat has left the port. Frames leave each port in admission order,
 back to back at one beat a cycle while the port is ready, with the port
 ``tuser`` on the first beat.
@@ -248,9 +251,9 @@ and counted under exactly one reason, decided at its last beat in this order:
 Each receive buffer holds 256 words of 32 octets and at most 126 frames. A
 frame of n octets occupies ceil(n / 32) words from the time its first beat
 arrives until host receive has skipped it or taken its last beat from the
-buffer, when its words are freed. A discarded frame is skipped when host
-receive takes its decision, after every earlier decision and possibly while
-an earlier passed frame from the other port is still leaving. While the host
+buffer, when its words are freed. Host receive takes the decisions of up to
+four passed frames ahead, the one leaving included, and skips a discarded
+frame as soon as every earlier decision is taken. While the host
 is stalled, host receive holds at most two beats of the frame at its head,
 three when it strips the R-TAG, and possibly the first beat of the next
 stripped frame, which frees no words. The two buffers together
@@ -864,9 +867,10 @@ Requests that meet
      - a receive frame whose 16th octet (or last beat, when it is shorter)
        arrives more than 8 cycles after the write's access is identified with
        the new entry, and one whose 16th octet arrived more than 8 cycles
-       before the access with the old one. A host frame is identified 1 to 5
-       cycles after its 16th octet is accepted while the receive ports leave
-       the table free, and later while they use it. For other frames either
+       before the access with the old one. The same bounds hold for a host
+       frame while the receive ports leave the table free. A host frame is
+       identified 1 to 5 cycles after its 16th octet is accepted then, and
+       later while the receive ports use the table. For other frames either
        entry may be used
 
 A frame's handle is fixed when it is identified, and its stream's

@@ -78,7 +78,7 @@ Ports
    * - ``rst_n``
      - in
      - 1
-     - asynchronous reset, active low
+     - asynchronous reset, active low, released synchronously to ``clk``
    * - ``eg_tdata``
      - in
      - 512
@@ -282,8 +282,8 @@ octets are removed. Every beat but the ``tlast`` beat has ``tkeep`` =
 ``0xFF``, and the ``tlast`` beat has 1 to 8 contiguous octets from lane 0.
 ``tvalid`` can be low between beats of one frame, and the two streams can
 carry beats in the same cycle. Octets outside ``tkeep`` are undefined, and
-``tdata`` and ``tkeep`` are undefined while ``tvalid`` is 0. Padding is not
-removed.
+``tdata``, ``tkeep``, ``tlast`` and ``tuser`` are undefined while ``tvalid``
+is 0 (outside reset, see `Reset`_). Padding is not removed.
 
 .. list-table:: Receive ``tuser``, ``tlast`` beat only, zero on other beats
    :header-rows: 1
@@ -574,8 +574,10 @@ Class selection
 ``CLASS_EXPRESS`` bit k maps class k to the express client (1) or the
 preemptable client (0). Each client takes the highest-numbered eligible class
 mapped to it (class 7 is highest). A class is eligible when its gate is open,
-its first beat is valid and the frame passes the fit check (see `Gate`_). The
-class is latched at selection together with its client and kept until the
+its first beat is valid and the frame passes the fit check (see `Gate`_). A
+client selects from the classes eligible two cycles before the cycle in which
+it accepts the first beat, and keeps no earlier choice while it waits for
+start permission. The class is latched at selection together with its client and kept until the
 frame's ``tlast`` beat is accepted. A change of ``CLASS_EXPRESS`` therefore
 applies to the next frame selected from that class. The preemptable client
 keeps its class across a preemption, so a paused frame always resumes before
@@ -606,15 +608,17 @@ A client accepts the first beat of a frame at its class port only while the
 merge gives that client start permission, that is when the frame's header
 can be placed two cycles later. The header of an express frame is placed
 exactly two cycles after its first beat is accepted. A preemptable frame's
-header is placed two cycles after its first beat unless an express frame or
-hold arrives meanwhile, in which case it waits for them. The ``/S/`` is then
-on ``xgmii_txd`` 7 cycles after the cycle in which the first beat was
-accepted for a start in lane 0, and 6 cycles after it for a start in lane 4
-or an express start on an idle link. No frame is taken from its class port
+header is placed two cycles after its first beat unless an express frame,
+hold, or a respond or verify request arrives meanwhile, in which case it
+waits for them. The ``/S/`` is then on ``xgmii_txd`` 7 cycles after the cycle
+in which the first beat was accepted for a start in lane 0, and 6 cycles
+after it for a start in lane 4 or an express start on an idle link. When the
+frame or mPacket before it ended with ``/E/``, the ``/S/`` comes one cycle
+later (8 cycles for lane 0), because an abort is not planned ahead. No frame is taken from its class port
 earlier than this, so an express frame always starts within the pipeline
 allowance of the `Fit check`_. A preemptable frame held back by express
-frames or hold that arrive after its first beat was accepted can start later
-than that allowance.
+frames, hold, or respond or verify requests that arrive after its first beat
+was accepted can start later than that allowance.
 
 As a result a class port that streams frames back to back shows idle cycles
 between them. For example, with frames of 60 data octets the next first beat
@@ -684,7 +688,12 @@ While the link is down for the merge, nothing new starts on the wire, with
 the latency given in `Link fault ordered sets`_. A frame or mPacket already
 on the wire is finished normally. The clients keep selecting frames as usual,
 and each selected frame is drained at line rate and counted once in
-``TX_*_DROPS`` when its ``tlast`` beat is accepted. A paused preemptable frame
+``TX_*_DROPS`` when its ``tlast`` beat is accepted. Whether a frame is
+drained or sent is decided when its header would be placed. A frame whose
+first beat was accepted before the link went down and which has not started
+is drained and counted in ``TX_*_DROPS``. A frame taken under the drain
+permission whose header is placed after the link is up is sent, and its
+``/S/`` can come up to 3 cycles later than `Start order`_ gives. A paused preemptable frame
 that would resume while the link is down is dropped at that point, its
 remaining beats are drained, and it counts in ``TX_PRE_DROPS``. The partner
 closes it bad at its own link fault or at the next SMD-S it receives, and it
@@ -891,8 +900,8 @@ nothing. It occurs in normal operation when ``EN`` is toggled while an SMD-R
 is in flight. When the timer expires, a new attempt starts if fewer than
 ``VERIFY_LIMIT`` SMD-Vs have been sent in this verification, else the status
 becomes FAILED. ``VERIFY_LIMIT`` SMD-Vs are sent at most (0 acts as 1).
-Changes of ``VERIFY_TIME`` or ``VERIFY_LIMIT`` apply at the next timer
-start. Because the diagram runs on levels, enabling preemption after link up
+Changes of ``VERIFY_TIME``, ``VERIFY_LIMIT`` or ``MS_PRESCALE`` apply at the
+next timer start. Because the diagram runs on levels, enabling preemption after link up
 starts verification, and toggling ``EN`` or ``VDIS``, or a link down and up,
 restarts it from the first attempt.
 
@@ -1065,10 +1074,12 @@ Three walkers run the operational list. Each keeps its next event time as
      - 0
    * - enabled, no list has started yet
      - ``GATE_ADMIN_STATES``
-     - 0
+     - 0, except that hold rises ``HOLD_ADVANCE`` before the list's start
+       when its entry 0 is Set-And-Hold-MAC (see `Hold`_)
    * - enabled, waiting for the restart after a time step
      - ``GATE_ADMIN_STATES``
-     - 0
+     - 0, except that hold rises ``HOLD_ADVANCE`` before the list's start
+       when its entry 0 is Set-And-Hold-MAC (see `Hold`_)
 
 Hold
 ~~~~
@@ -1121,7 +1132,9 @@ set to t. A close leaves the queue when T reaches it. Then:
 * while ``T < B_k``, while the lookahead walker is catching up (below), or
   while it is behind, ``next_close(k)`` is the end of the gate walker's
   current entry, or the pending change time if that is earlier, which is not
-  later than the true next close;
+  later than the true next close. While the change time or a restart time is
+  being computed, ``next_close(k)`` is ``T_req + G`` (``T_new + G`` after a
+  time step) when that is earlier;
 * otherwise, with the queue not empty, ``next_close(k)`` is its oldest close;
 * otherwise no close lies within M, and the frame fits.
 
@@ -1232,15 +1245,17 @@ A time set or an offset step, with T_new the first time after the step:
 
 * the running list is restarted at its next cycle start at or after
   ``T_new + G``, found by the same remainder formula with the operational
-  base and cycle time (``GATE_STATUS[2]`` = 1 until then, gates and hold as
-  in the table above, ``pending_holds`` cleared);
+  base and cycle time (gates and hold as in the table above,
+  ``pending_holds`` cleared);
 * a pending change has both bank switches disarmed, its change time
   recomputed by the formula above with T_req = T_new, and the switches
   re-armed. No configuration change error is counted for the recomputation.
 
 The hold walker restarts ``HOLD_ADVANCE`` before the gate walker, as at a
 change. If the recomputed change time comes first, the new list starts there
-and the old one is not restarted.
+and the old one is not restarted. ``GATE_STATUS[2]`` reads 1 from the step
+until the gate walker enters the restarted list or a new list, whichever comes
+first.
 
 ``GATE_STATUS[1]`` is set in the cycle in which the first list takes effect,
 the cycle in which ``GATE_STATUS[0]`` clears, and stays set until the gate is
@@ -1638,7 +1653,9 @@ nothing, when:
   ``TIME_SET_NS`` at or above 10^9.
 
 Writes to WO and W1C registers and reads of WO registers (which return 0)
-complete without error. A read returns the value of the register in the
+complete without error. A write changes its register at the end of the cycle
+in which it completes, so its value is in force from the next cycle. A read
+returns the value of the register in the
 first cycle of its access phase, before any hardware update in that cycle.
 
 
@@ -1690,8 +1707,11 @@ Requests that meet
    * - ``CLASS_EXPRESS``, addFragSize or ``MAX_FRAME_LEN`` written during a
        frame
      - applies to frames selected (transmit) or started on the wire
-       (receive over-length check uses the value at each mPacket end) after
-       the write
+       (receive) after the write. The transmit over-length check takes the
+       value in the cycle of the frame's first beat. The receive over-length
+       check of an mPacket uses the value in the third cycle after the one in
+       which its ``/T/`` word is on ``xgmii_rxd``, so a write that completes
+       up to 2 cycles after that word applies to it.
    * - preemption active changes during a frame
      - applies to frames whose first header is chosen later
    * - SMD-V received while a respond is pending
@@ -1735,7 +1755,10 @@ the pipelines. The gate list RAM contents are not cleared. While ``rst_n`` is lo
 No port accepts a transfer during reset. A reset in mid-traffic cuts the
 frame on ``xgmii_txd`` without ``/T/`` (the partner sees it end abnormally)
 and stops a receive frame without a ``tlast`` beat, so the bridge must drop a
-partial received frame when it sees reset.
+partial received frame when it sees reset. The bridge also must not present
+the remaining beats of an egress frame of which beats were accepted before
+the reset. The block would take them as a new frame whose length is the
+``tuser`` of its first beat.
 
 The first cycle after reset is the one that ends with the first rising edge
 of ``clk`` at which ``rst_n`` is high. It is usable with one exception. An APB
@@ -1761,12 +1784,19 @@ Express wait
 The wait of an express frame is measured to the cycle in which its ``/S/``
 word is on ``xgmii_txd``, from the later of:
 
-(a) the first cycle in which its first beat is valid at its class port while
-    that class's gate is open and the frame fits;
+(a) the first cycle of the last unbroken run of cycles, before its first
+    beat is accepted, in which its first beat is valid at its class port
+    while that class's gate is open and the frame fits;
 (b) the cycle after the one in which the previous express frame's ``/T/``
-    word was on ``xgmii_txd``.
+    word was on ``xgmii_txd`` or, when that frame ended with ``/E/`` or was
+    dropped at link down, the cycle after its ``tlast`` beat was accepted.
 
 Express-on-express queueing is thus not counted against the bound. The
+express client keeps a frame ended with ``/E/`` until its ``tlast`` beat and
+drains the rest at the bridge's pace, so the next express frame waits for that
+drain. An express frame that fits when it arrives can stop fitting while an
+mPacket that cannot be cut is still on the wire. It then waits for its next
+window, and its wait starts again when it becomes eligible there. The
 bound applies while the link is up. The wire
 part of the bound is the longest preemptable stretch that cannot be cut: a
 header, ``F + 59`` data octets, four CRC octets and a gap of at most 15,
