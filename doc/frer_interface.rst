@@ -203,8 +203,9 @@ frames. A frame is admitted only when every FIFO of its final mask has room
 for its whole length and a free frame slot, and it reserves that room at
 admission, so a copy is never cut short. Before admission a frame passes a
 front buffer of 8 beats and 4 frames, so while a port FIFO has no room the
-host input takes up to that much of the following frames, and it is held
-(``htx_tready`` low) only when that buffer is full. One slow port therefore
+host input takes up to that much of the following frames. ``htx_tready`` is
+low while that buffer is full, besides the cycles of zero completion and
+R-TAG insertion given here. One slow port therefore
 stalls the host only when its FIFO cannot take the next frame. A frame's words and its slot are free again at the latest 4 cycles after its
 last beat has left the port. Frames leave each port in admission order,
 back to back at one beat a cycle while the port is ready, with the port
@@ -252,8 +253,13 @@ Each receive buffer holds 256 words of 32 octets and at most 126 frames. A
 frame of n octets occupies ceil(n / 32) words from the time its first beat
 arrives until host receive has skipped it or taken its last beat from the
 buffer, when its words are freed. Host receive takes the decisions of up to
-four passed frames ahead, the one leaving included, and skips a discarded
-frame as soon as every earlier decision is taken. While the host
+four passed frames ahead, the one leaving included. A discarded frame is
+skipped once every earlier decision is taken, its buffer has read every word
+of the earlier passed frames of its port, and fewer than 8 frames of its port
+wait to give their words back. A buffer reads up to three words ahead of a
+stalled host. Words are given back in commit order in each buffer, a skipped
+frame's once every earlier frame of its port has given its words back, and a
+passed frame's once host receive has taken its last beat. While the host
 is stalled, host receive holds at most two beats of the frame at its head,
 three when it strips the R-TAG, and possibly the first beat of the next
 stripped frame, which frees no words. The two buffers together
@@ -869,7 +875,8 @@ Requests that meet
        the new entry, and one whose 16th octet arrived more than 8 cycles
        before the access with the old one. The same bounds hold for a host
        frame while the receive ports leave the table free. A host frame is
-       identified 1 to 5 cycles after its 16th octet is accepted then, and
+       identified 1 to 5 cycles after its 16th octet is accepted or completed
+       (its last beat, when it is shorter) then, and
        later while the receive ports use the table. For other frames either
        entry may be used
 

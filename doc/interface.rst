@@ -244,8 +244,8 @@ the ``tlast`` beat is accepted.
        offending beat
      - ``TX_*_ERRORS``
    * - over-length
-     - L + 4 > ``MAX_FRAME_LEN``, with the register value in the cycle of the
-       first beat. The fault concerns beat N + 1, the first beat past the
+     - L + 4 > ``MAX_FRAME_LEN``, with the register value in the cycle in
+       which the first beat is accepted. The fault concerns beat N + 1, the first beat past the
        limit, where N = ``floor((MAX_FRAME_LEN-4)/8)``.
      - the first 8N octets (1512 for 1518)
      - ``TX_*_ERRORS``
@@ -598,9 +598,9 @@ merge starts the first of these that is allowed:
 #. a new preemptable frame, if no express frame is waiting and hold is not
    asserted.
 
-An express frame is waiting from the cycle after its instant (a) of
-`Express wait`_, because the class head is registered, until its first beat
-is taken by the merge. No mPacket other than express starts while
+An express frame is waiting in every cycle that follows a cycle in which it
+is eligible for the express client, because the class head is registered,
+until its first beat is taken by the merge. No mPacket other than express starts while
 an express frame is waiting or hold is asserted. Hold also keeps a
 preemptable frame from starting when preemption is inactive.
 
@@ -618,7 +618,11 @@ later (8 cycles for lane 0), because an abort is not planned ahead. No frame is 
 earlier than this, so an express frame always starts within the pipeline
 allowance of the `Fit check`_. A preemptable frame held back by express
 frames, hold, or respond or verify requests that arrive after its first beat
-was accepted can start later than that allowance.
+was accepted can start later than that allowance. An SMD-V is recognized
+up to 8 cycles after its ``/T/`` word and the verify timer expires within 4
+cycles of its nominal time, so the order of a respond or verify mPacket and
+a preemptable frame whose first beat is accepted within that window is
+free.
 
 As a result a class port that streams frames back to back shows idle cycles
 between them. For example, with frames of 60 data octets the next first beat
@@ -688,12 +692,14 @@ While the link is down for the merge, nothing new starts on the wire, with
 the latency given in `Link fault ordered sets`_. A frame or mPacket already
 on the wire is finished normally. The clients keep selecting frames as usual,
 and each selected frame is drained at line rate and counted once in
-``TX_*_DROPS`` when its ``tlast`` beat is accepted. Whether a frame is
-drained or sent is decided when its header would be placed. A frame whose
-first beat was accepted before the link went down and which has not started
-is drained and counted in ``TX_*_DROPS``. A frame taken under the drain
-permission whose header is placed after the link is up is sent, and its
-``/S/`` can come up to 3 cycles later than `Start order`_ gives. A paused preemptable frame
+``TX_*_DROPS`` when its ``tlast`` beat is accepted. While the link is down
+every client has start permission, so frames are taken at line rate. The
+link state in the cycle in which a frame's header would be placed decides
+its fate. A frame whose header would be placed while the link is down is
+drained, also when its first beat was accepted before the link went down,
+and any other frame is sent. A frame taken while the link was down whose
+header is placed after the link is up is sent, and its ``/S/`` can come up to
+3 cycles later than `Start order`_ gives. A paused preemptable frame
 that would resume while the link is down is dropped at that point, its
 remaining beats are drained, and it counts in ``TX_PRE_DROPS``. The partner
 closes it bad at its own link fault or at the next SMD-S it receives, and it
@@ -1074,12 +1080,12 @@ Three walkers run the operational list. Each keeps its next event time as
      - 0
    * - enabled, no list has started yet
      - ``GATE_ADMIN_STATES``
-     - 0, except that hold rises ``HOLD_ADVANCE`` before the list's start
-       when its entry 0 is Set-And-Hold-MAC (see `Hold`_)
+     - 0 until ``HOLD_ADVANCE`` before the list's start, then as `Hold`_
+       gives for the entries the hold walker has entered
    * - enabled, waiting for the restart after a time step
      - ``GATE_ADMIN_STATES``
-     - 0, except that hold rises ``HOLD_ADVANCE`` before the list's start
-       when its entry 0 is Set-And-Hold-MAC (see `Hold`_)
+     - 0 until ``HOLD_ADVANCE`` before the list's start, then as `Hold`_
+       gives for the entries the hold walker has entered
 
 Hold
 ~~~~
@@ -1124,7 +1130,9 @@ frames with their unpreempted wire time.
 
 A close of class k is an entry start at which bit k goes from 1 to 0. This
 includes the wrap from the last entry to entry 0 and the step from the old
-list to the new list's entry 0 at a change. The lookahead walker reaches each
+list to the new list's entry 0 at a change, and the step from
+``GATE_ADMIN_STATES`` to entry 0 at the first list's start and at a restart
+after a time step. The lookahead walker reaches each
 close at time t when T = t - M and offers it to class k's two-entry queue. If
 the queue is full, the close is not queued and the class's blind time B_k is
 set to t. A close leaves the queue when T reaches it. Then:
@@ -1132,11 +1140,13 @@ set to t. A close leaves the queue when T reaches it. Then:
 * while ``T < B_k``, while the lookahead walker is catching up (below), or
   while it is behind, ``next_close(k)`` is the end of the gate walker's
   current entry, or the pending change time if that is earlier, which is not
-  later than the true next close. While the change time or a restart time is
-  being computed, ``next_close(k)`` is ``T_req + G`` (``T_new + G`` after a
-  time step) when that is earlier;
+  later than the true next close;
 * otherwise, with the queue not empty, ``next_close(k)`` is its oldest close;
 * otherwise no close lies within M, and the frame fits.
+
+While the change time or a restart time is being computed, ``next_close(k)``
+is in addition at most ``T_req + G`` (``T_new + G`` after a time step),
+whatever the state of the lookahead walker.
 
 M covers the longest frame (16383 octets plus 24 octets and the pipeline
 latency), so a class whose gate never closes is never blocked. For example,
@@ -1654,7 +1664,8 @@ nothing, when:
 
 Writes to WO and W1C registers and reads of WO registers (which return 0)
 complete without error. A write changes its register at the end of the cycle
-in which it completes, so its value is in force from the next cycle. A read
+in which it completes, so its value is in force from the next cycle, except
+where `Time`_ gives a later cycle. A read
 returns the value of the register in the
 first cycle of its access phase, before any hardware update in that cycle.
 
@@ -1706,12 +1717,14 @@ Requests that meet
      - the snapshot holds the time before the set
    * - ``CLASS_EXPRESS``, addFragSize or ``MAX_FRAME_LEN`` written during a
        frame
-     - applies to frames selected (transmit) or started on the wire
-       (receive) after the write. The transmit over-length check takes the
-       value in the cycle of the frame's first beat. The receive over-length
-       check of an mPacket uses the value in the third cycle after the one in
-       which its ``/T/`` word is on ``xgmii_rxd``, so a write that completes
-       up to 2 cycles after that word applies to it.
+     - ``CLASS_EXPRESS`` applies to frames selected after the write (see
+       `Class selection`_), and addFragSize to frames whose first header is
+       chosen after it (see `Mode latch and preemption`_). The transmit
+       over-length check takes ``MAX_FRAME_LEN`` in the cycle in which the
+       frame's first beat is accepted. The receive over-length check of an
+       mPacket uses the value in the third cycle after the one in which its
+       ``/T/`` word is on ``xgmii_rxd``, so a write that completes up to 2
+       cycles after that word applies to it.
    * - preemption active changes during a frame
      - applies to frames whose first header is chosen later
    * - SMD-V received while a respond is pending
@@ -1786,7 +1799,8 @@ word is on ``xgmii_txd``, from the later of:
 
 (a) the first cycle of the last unbroken run of cycles, before its first
     beat is accepted, in which its first beat is valid at its class port
-    while that class's gate is open and the frame fits;
+    while that class is mapped to the express client, its gate is open and
+    the frame fits;
 (b) the cycle after the one in which the previous express frame's ``/T/``
     word was on ``xgmii_txd`` or, when that frame ended with ``/E/`` or was
     dropped at link down, the cycle after its ``tlast`` beat was accepted.
