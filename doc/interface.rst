@@ -574,10 +574,10 @@ Class selection
 ``CLASS_EXPRESS`` bit k maps class k to the express client (1) or the
 preemptable client (0). Each client takes the highest-numbered eligible class
 mapped to it (class 7 is highest). A class is eligible when its gate is open,
-its first beat is valid and the frame passes the fit check (see `Gate`_). A
-client selects from the classes eligible two cycles before the cycle in which
-it accepts the first beat, and keeps no earlier choice while it waits for
-start permission. The class is latched at selection together with its client and kept until the
+its first beat is valid and the frame passes the fit check (see `Gate`_). For
+a first beat accepted in cycle X, a client selects from the heads, gates and
+fit check of cycle X - 2, with the ``CLASS_EXPRESS`` value in force in cycle
+X - 1, and it keeps no earlier choice while it waits for start permission. The class is latched at selection together with its client and kept until the
 frame's ``tlast`` beat is accepted. A change of ``CLASS_EXPRESS`` therefore
 applies to the next frame selected from that class. The preemptable client
 keeps its class across a preemption, so a paused frame always resumes before
@@ -612,9 +612,12 @@ header is placed two cycles after its first beat unless an express frame,
 hold, or a respond or verify request arrives meanwhile, in which case it
 waits for them. The ``/S/`` is then on ``xgmii_txd`` 7 cycles after the cycle
 in which the first beat was accepted for a start in lane 0, and 6 cycles
-after it for a start in lane 4 or an express start on an idle link. When the
-frame or mPacket before it ended with ``/E/``, the ``/S/`` comes one cycle
-later (8 cycles for lane 0), because an abort is not planned ahead. No frame is taken from its class port
+after it for a start in lane 4 or an express start on an idle link. Start
+permission is normally given ahead of the end of the frame or mPacket on the
+wire. An abort is not planned ahead, so after one that ends with ``/E/`` the
+permission comes only in the cycle in which the abort is decided, and a frame
+already waiting then can start one word later than the earliest position of
+`Inter-packet gap and start lane`_. No frame is taken from its class port
 earlier than this, so an express frame always starts within the pipeline
 allowance of the `Fit check`_. A preemptable frame held back by express
 frames, hold, or respond or verify requests that arrive after its first beat
@@ -1145,8 +1148,8 @@ set to t. A close leaves the queue when T reaches it. Then:
 * otherwise no close lies within M, and the frame fits.
 
 While the change time or a restart time is being computed, ``next_close(k)``
-is in addition at most ``T_req + G`` (``T_new + G`` after a time step),
-whatever the state of the lookahead walker.
+is in addition at most ``T_req + G`` (``T_new + G`` after a time step, ``T_lag + G`` for a lag
+restart), whatever the state of the lookahead walker.
 
 M covers the longest frame (16383 octets plus 24 octets and the pipeline
 latency), so a class whose gate never closes is never blocked. For example,
@@ -1255,17 +1258,20 @@ A time set or an offset step, with T_new the first time after the step:
 
 * the running list is restarted at its next cycle start at or after
   ``T_new + G``, found by the same remainder formula with the operational
-  base and cycle time (gates and hold as in the table above,
-  ``pending_holds`` cleared);
+  base and cycle time (gates and hold as in the table above);
 * a pending change has both bank switches disarmed, its change time
   recomputed by the formula above with T_req = T_new, and the switches
   re-armed. No configuration change error is counted for the recomputation.
 
+``pending_holds`` is cleared at every time step, also while a change is
+pending.
+
 The hold walker restarts ``HOLD_ADVANCE`` before the gate walker, as at a
 change. If the recomputed change time comes first, the new list starts there
-and the old one is not restarted. ``GATE_STATUS[2]`` reads 1 from the step
-until the gate walker enters the restarted list or a new list, whichever comes
-first.
+and the old one is not restarted. For a running list, ``GATE_STATUS[2]``
+reads 1 from cycle e + 1 (e as in `Configuration change`_) and 0 again from
+cycle c_e + 2, with c_e the first cycle whose time is at or after the start of
+the restarted list or of a new list, whichever comes first.
 
 ``GATE_STATUS[1]`` is set in the cycle in which the first list takes effect,
 the cycle in which ``GATE_STATUS[0]`` clears, and stays set until the gate is
@@ -1832,7 +1838,9 @@ start. The parts of the wait are then:
   that is ``floor((F + 86)/8)`` cycles from lane 0, one more from lane 4.
 
 Both start lanes give at most the wire bound in cycles plus 4, which is the
-pipeline figure of the design. The express frame itself is selected and
+pipeline figure of the design. Behind an mPacket that ended with ``/E/`` the
+express frame can start one word later (see `Start order`_), one cycle above
+the worst case of the design and still within the target. The express frame itself is selected and
 placed behind the stretch without adding cycles, because its start
 permission is given ahead of the end of the preemptable mPacket.
 
