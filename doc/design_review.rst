@@ -10,7 +10,8 @@ it (SR-1 to SR-5). A review of the merged RTL and testbench found seven more
 more design faults (CR-8, CR-9), and a third was found by reasoning on the
 fix of CR-9 (CR-10). A review of the released block found five more points
 (CR-11 to CR-15), which needed specification and testbench changes and no RTL
-change.
+change. The sentences changed with the later egress and fit check mends were
+reviewed again (SC-1 to SC-17, at the end).
 
 The test column names the test that each fix needs. The last column lists
 only tests that are in the suite now and exercise the case, with the part
@@ -531,3 +532,175 @@ changes (FR-8 to FR-17). Every fix below is in the specification.
      - Only frames of at least 20 octets are stripped.
      - ``rcv_strip_short``
      - ``rcv_strip_short``, recovery unit ``strip_length``
+
+
+Review of the specification changes
+-----------------------------------
+
+The specifications were changed after the egress, class selection and fit
+check mends, and the changed sentences were reviewed by a reviewer who had
+no part in them and was given the requirements and the two specifications.
+The reviewer worked cases through the new sentences and found the points
+below (SC-1 to SC-17). Every fix is in the specification, and none needed an
+RTL change beyond the mends it reviewed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 8 30 15 15
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test
+     - covered by
+   * - SC-1
+     - addFragSize 3, an express frame of 100 octets that fits by 71 ns when
+       it arrives, and an uncuttable mPacket whose start is decided in the
+       same cycle. The express frame's first beat can be taken only about 40
+       cycles later, when it no longer fits, so it waits for its class's next
+       window, a whole list cycle.
+     - high
+     - No change to the design. The gate must never let a frame run past its
+       close, and the merge cannot take the express frame before the mPacket
+       ends. The specification states that such a frame waits for its next
+       window and that its wait starts again there, and the known issues list
+       the case.
+     - ``express_wait_fit_lost``
+     - ``express_wait_fit_lost``
+   * - SC-2
+     - The bound ``T_req + G`` during a change computation sat inside the
+       first fit-check bullet, so a class whose old list never closes took a
+       3000-octet frame that ran past the new list's close at t_ch. The step
+       from ``GATE_ADMIN_STATES`` to entry 0 at a restart was not a close,
+       and a lag restart had no bound.
+     - high
+     - The bound is a rule of its own that holds whatever the lookahead
+       walker's state, with ``T_lag + G`` for a lag restart. The step from
+       ``GATE_ADMIN_STATES`` to entry 0 at the first list and at a restart is
+       a close.
+     - ``gate_fit_step_compute``, ``gate_fit_restart_close``
+     - SC2_COVER
+   * - SC-3
+     - With instant (a) taken from the last run before the first beat, an
+       express frame eligible for one cycle gave two readings of whether it
+       was waiting, and so of whether a preemptable header could be placed.
+     - medium
+     - An express frame is waiting in every cycle that follows a cycle in
+       which it is eligible for the express client.
+     - ``express_wait_fit_lost``
+     - ``express_wait_fit_lost`` (eligibility lost and regained)
+   * - SC-4
+     - A class mapped to express by a ``CLASS_EXPRESS`` write after its frame
+       had waited 900 cycles on the busy preemptable client showed a wait of
+       910 cycles against a target of 31.
+     - medium
+     - Instant (a) counts only cycles in which the class is mapped to the
+       express client.
+     - ``class_express_switch``
+     - ``class_express_switch``
+   * - SC-5
+     - The cycle of the ``CLASS_EXPRESS`` and ``MAX_FRAME_LEN`` values that
+       judge a frame was not given, so a write next to a first beat had two
+       outcomes.
+     - medium
+     - For a first beat accepted in cycle X the client is chosen from the
+       heads, gates and fit check of X - 2 with the ``CLASS_EXPRESS`` value in
+       force in X - 1. ``MAX_FRAME_LEN`` is the value in force in X.
+     - ``class_express_switch``, ``max_frame_len_first_beat``
+     - ``class_express_switch``, ``max_frame_len_first_beat``
+   * - SC-6
+     - The table of requests that meet applied addFragSize to frames
+       selected after a write, against the mode latch at the first header.
+     - medium
+     - The row refers to the mode latch for addFragSize.
+     - ``mode_latch``
+     - ``mode_latch``
+   * - SC-7
+     - The receive over-length row gave both the frame's start and the
+       third cycle after its ``/T/`` word as the instant of the value.
+     - medium
+     - Only the third cycle after the ``/T/`` word remains.
+     - ``rx_max_frame_len_write``
+     - ``rx_max_frame_len_write``
+   * - SC-8
+     - A frame accepted before a link down and held by hold until after the
+       link came up was both drained and sent by the two new sentences.
+     - medium
+     - The link state in the cycle in which the header would be placed
+       decides, and start permission while the link is down is defined.
+     - ``link_fault``
+     - ``link_fault`` (drains at link down; the header cycle is not swept)
+   * - SC-9
+     - A respond request and a preemptable first beat within the SMD-V's
+       recognition window had no stated order.
+     - medium
+     - The order within that window is free.
+     - ``respond_order_window``
+     - SC9_COVER
+   * - SC-10
+     - The one cycle added to a start after ``/E/`` read as added after any
+       idle time, against the idle-link latency.
+     - medium
+     - Start permission comes in the cycle in which the abort is decided, so
+       only a frame already waiting can start one word after the earliest
+       position. Its ``/S/`` is still 6 or 7 cycles after its first beat.
+     - ``start_after_error``
+     - ``start_after_error``
+   * - SC-11
+     - An express frame behind an uncuttable mPacket ended with ``/E/`` could
+       wait 24 cycles at addFragSize 0, one above the worst case of the
+       design.
+     - medium
+     - The specification allows one cycle above the worst case of the design
+       in that case, still within the target.
+     - ``express_wait_after_abort``
+     - ``express_wait_after_abort``
+   * - SC-12
+     - Hold before a list's start named only a Set-And-Hold-MAC entry 0, while
+       the hold formula also raises hold for a later entry within the
+       advance.
+     - medium
+     - Hold follows the hold formula from ``HOLD_ADVANCE`` before the start.
+     - ``hold_before_first_list``
+     - SC12_COVER
+   * - SC-13
+     - A time step while the first list was pending and its hold had risen
+       left ``pending_holds`` set, which would hold preemptable traffic until
+       the recomputed change time.
+     - medium
+     - ``pending_holds`` is cleared at every time step.
+     - ``step_clears_pending_hold``
+     - SC13_COVER
+   * - SC-14
+     - The new rule that a write is in force from the next cycle disagreed
+       with increment writes, which apply from w + 2.
+     - medium
+     - The rule names the time registers as the exception.
+     - ``time_incr_write_cycle``
+     - SC14_COVER
+   * - SC-15
+     - The first and last cycle in which ``GATE_STATUS[2]`` reads 1 after a
+       time step were not given.
+     - low
+     - From e + 1 to the cycle after the gate walker enters the restarted or
+       new list.
+     - ``gate_status_step_cycles``
+     - SC15_COVER
+   * - SC-16
+     - The front buffer sentence of the replication block said the host is
+       held only when the buffer is full, against zero completion and R-TAG
+       insertion, which also hold it.
+     - medium
+     - ``htx_tready`` is low while the buffer is full, besides the cycles of
+       zero completion and insertion.
+     - ``htx_length_mismatch``
+     - ``htx_every_length_tagged``, ``htx_length_mismatch``
+   * - SC-17
+     - A host frame shorter than 16 octets has no 16th octet, so its
+       identification bound at a ``SID_COMMIT`` was not given.
+     - low
+     - The bound runs from the 16th octet accepted or completed, or the last
+       beat of a shorter frame.
+     - none written
+     -
