@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Write the unit port budgets into the block SDC from the port times of the full-size netlist.
 
-A port bus gets one budget where its bits' times lie within SPREAD of each other, else one per bit."""
+A port bus gets one budget where its bits' times lie within SPREAD of each other, else one per bit.
+A unit placed more than once is budgeted from the tighter of its places, and the ports facing
+any of its places take the same figures."""
 
 import argparse
 import math
@@ -26,6 +28,7 @@ UNITS = {
     "u_csr": "jmm_csr",
     "g_tsu.u_tsu": "jmm_tsu",
     "u_crc_tx": "jmm_crc",
+    "u_crc_rx": "jmm_crc",
     "u_vfy": "jmm_vfy",
 }
 
@@ -98,6 +101,22 @@ def note_margin(worst, unit, margin):
     worst[unit] = min(worst.get(unit, margin), margin)
 
 
+def tighter(direction, late, times):
+    """The time that leaves the unit the least room: the latest settle time at an input and the
+    earliest at an output, the reverse for early times."""
+    latest = (direction == "input") == late
+    return max(times) if latest else min(times)
+
+
+def bracket(values, late):
+    """Worst of a port's bits: latest (or earliest) arrival and least slack."""
+    timed = [value for value in values if value[3] is not None]
+    if not timed:
+        return "not timed"
+    arrival = max(v[3] for v in timed) if late else min(v[3] for v in timed)
+    return "%.0f %.0f" % (arrival, min(v[4] for v in timed))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--late", required=True, help="port times at the slow corner, max delays")
@@ -109,93 +128,169 @@ def main():
     early = read_times(args.early)
     if set(late) != set(early):
         sys.exit("the two port time files list different pins")
+    listed = {instance for instance, _ in late}
+    if listed != set(UNITS):
+        sys.exit(f"the port times list instances {sorted(listed)}, the budgets expect {sorted(UNITS)}")
 
-    # Units on each side of a net
+    instances = defaultdict(list)
+    for instance, unit in UNITS.items():
+        instances[unit].append(instance)
+    repeated = {unit for unit, places in instances.items() if len(places) > 1}
+
+    # Units on each side of a net, and the unit pins on it
     drivers = defaultdict(set)
     readers = defaultdict(set)
-    for (instance, _), (direction, net, _, _, _) in late.items():
+    pins_on_net = defaultdict(list)
+    for (instance, pin), (direction, net, _, _, _) in late.items():
         (drivers if direction == "output" else readers)[net].add(UNITS[instance])
+        pins_on_net[net].append((instance, pin, direction))
 
+    # SETTLE TIMES
+    # Own times of each instance pin, then one figure per unit pin. A unit placed more than once
+    # takes the tightest of its places, and the pins that face one of its places take that same
+    # figure, so both sides of the net are laid out against one time.
+    own = {}
+    for key, value in late.items():
+        direction = value[0]
+        late_value = late_time(direction, value) if value[3] is not None else None
+        early_value = early_time(direction, early[key]) if early[key][3] is not None else None
+        own[key] = (late_value, early_value)
+
+    unit_figure = {}
+    setter = defaultdict(dict)
+    for unit, places in instances.items():
+        for pin in {pin for instance, pin in late if instance in places}:
+            direction = late[(places[0], pin)][0]
+            figure = []
+            for index, kind in ((0, True), (1, False)):
+                times = [(own[(place, pin)][index], place) for place in places
+                         if own[(place, pin)][index] is not None]
+                if not times:
+                    figure.append(None)
+                    continue
+                best = tighter(direction, kind, [time for time, _ in times])
+                figure.append(best)
+                setting = [place for time, place in times if time == best]
+                setter[kind][(unit, pin)] = setting[0] if len(setting) == 1 else "both places"
+            unit_figure[(unit, pin)] = tuple(figure)
+
+    figures = {}
+    faces_repeated = {}
+    for (instance, pin), (direction, net, _, _, _) in late.items():
+        unit = UNITS[instance]
+        if unit in repeated:
+            figures[(instance, pin)] = unit_figure[(unit, pin)]
+            continue
+        facing = [(other, other_pin) for other, other_pin, other_direction in pins_on_net[net]
+                  if other_direction != direction and UNITS[other] != unit]
+        shared = [unit_figure[(UNITS[other], other_pin)] for other, other_pin in facing
+                  if UNITS[other] in repeated]
+        if not shared:
+            figures[(instance, pin)] = own[(instance, pin)]
+            continue
+        faces_repeated[(instance, pin)] = {UNITS[other] for other, _ in facing if UNITS[other] in repeated}
+        # An output also read by a unit placed once, or by the block port, keeps its own time too
+        if direction == "output" and (late[(instance, pin)][2] == "output" or any(
+                UNITS[other] not in repeated for other, _ in facing)):
+            shared.append(own[(instance, pin)])
+        figure = []
+        for index, kind in ((0, True), (1, False)):
+            times = [entry[index] for entry in shared if entry[index] is not None]
+            figure.append(tighter(direction, kind, times) if times else None)
+        figures[(instance, pin)] = tuple(figure)
+
+    # PORT GROUPS
     buses = defaultdict(list)
     for (instance, pin), value in late.items():
         if pin == "clk":
             continue
         base = re.sub(r"\[\d+\]$", "", pin)
-        buses[(instance, base, pin != base)].append((pin, value, early[(instance, pin)]))
+        buses[(UNITS[instance], base, pin != base)].append((instance, pin, value, early[(instance, pin)]))
 
     lines = []
     worst_margin = {}
-    for instance, unit in UNITS.items():
+    for unit, places in instances.items():
         lines.append(f"if {{$unit eq \"{unit}\"}} {{")
-        for (bus_instance, base, indexed), bits in sorted(buses.items()):
-            if bus_instance != instance:
+        for (bus_unit, base, indexed), entries in sorted(buses.items()):
+            if bus_unit != unit:
                 continue
-            direction = bits[0][1][0]
-            late_times, early_times, figures = [], [], []
-            sides = set()
-            for _, value, value_min in bits:
-                _, net, kind, arrival, slack = value
-                if kind == direction:
-                    sides.add("block input" if direction == "input" else "block output")
-                others = drivers[net] if direction == "input" else readers[net]
-                sides.update(others - {unit})
-                if arrival is not None:
-                    late_times.append(late_time(direction, value))
-                    figures.append(("late", arrival, slack))
-                if value_min[3] is not None:
-                    early_times.append(early_time(direction, value_min))
-                    figures.append(("early", value_min[3], value_min[4]))
-            target = f"[get_ports {{{base}[*]}}]" if indexed else f"[get_ports {base}]"
-            side = ", ".join(sorted(sides)) if sides else "no other unit"
-            late_figures = [f for f in figures if f[0] == "late"]
-            early_figures = [f for f in figures if f[0] == "early"]
-            if late_figures:
-                late_text = "%.0f %.0f" % (max(f[1] for f in late_figures), min(f[2] for f in late_figures))
+            direction = entries[0][2][0]
+            pins = list(dict.fromkeys(pin for _, pin, _, _ in entries))
+            verb = "from" if direction == "input" else "to"
+
+            # Reason: the other side and the worst figures of each place
+            reasons = []
+            for place in places:
+                sides = set()
+                place_entries = [e for e in entries if e[0] == place]
+                for _, _, value, _ in place_entries:
+                    _, net, kind, _, _ = value
+                    if kind == direction:
+                        sides.add("block input" if direction == "input" else "block output")
+                    others = drivers[net] if direction == "input" else readers[net]
+                    sides.update(others - {unit})
+                side = ", ".join(sorted(sides)) if sides else "no other unit"
+                if len(places) > 1:
+                    side += f" at {place}"
+                reasons.append(f"{side} [{bracket([e[2] for e in place_entries], True)} / "
+                               f"{bracket([e[3] for e in place_entries], False)}]")
+            reason = f"{verb} " + " and ".join(reasons)
+            if unit in repeated:
+                for kind, label in ((True, "late"), (False, "early")):
+                    counts = defaultdict(int)
+                    for pin in pins:
+                        if (unit, pin) in setter[kind]:
+                            counts[setter[kind][(unit, pin)]] += 1
+                    if len(counts) == 1:
+                        reason += f", {label} from {next(iter(counts))}"
+                    elif counts:
+                        reason += f", {label} from " + ", ".join(
+                            f"{place} on {count}" for place, count in sorted(counts.items()))
             else:
-                late_text = "not timed"
-            if early_figures:
-                early_text = "%.0f %.0f" % (min(f[1] for f in early_figures), min(f[2] for f in early_figures))
-            else:
-                early_text = "not timed"
+                faced = set()
+                for place, pin, _, _ in entries:
+                    faced.update(faces_repeated.get((place, pin), ()))
+                if faced:
+                    reason += ", at the budget of " + ", ".join(sorted(faced))
+
+            late_times = [figures[(e[0], e[1])][0] for e in entries if figures[(e[0], e[1])][0] is not None]
+            early_times = [figures[(e[0], e[1])][1] for e in entries if figures[(e[0], e[1])][1] is not None]
             # Bus-wide figures where every bit keeps its margin, else one budget per bit
             if direction == "input":
-                verb = "from"
                 command = "set_input_delay"
                 defaults = DEFAULT_INPUT
                 late_budget = up(max(late_times)) if late_times else None
-                early_budget = down(min(early_times)) if early_times else None
                 apart = late_budget is not None and any(
-                    arrival + slack < late_budget for _, (_, _, _, arrival, slack), _ in bits if arrival is not None
+                    value[3] + value[4] < late_budget for _, _, value, _ in entries if value[3] is not None
                 )
-                apart = apart or spread(late_times) > SPREAD or spread(early_times) > SPREAD
             else:
-                verb = "to"
                 command = "set_output_delay"
                 defaults = DEFAULT_OUTPUT
                 late_budget = down(min(late_times)) if late_times else None
-                early_budget = up(max(early_times)) if early_times else None
                 apart = late_budget is not None and any(
-                    arrival > late_budget for _, (_, _, _, arrival, _), _ in bits if arrival is not None
+                    value[3] > late_budget for _, _, value, _ in entries if value[3] is not None
                 )
-                apart = apart or spread(late_times) > SPREAD or spread(early_times) > SPREAD
-            lines.append(f"  # {verb} {side} [{late_text} / {early_text}]" + (", bit by bit" if apart else ""))
+            apart = apart or spread(late_times) > SPREAD or spread(early_times) > SPREAD
+            lines.append(f"  # {reason}" + (", bit by bit" if apart else ""))
             if apart:
-                targets = [(f"[get_ports {{{pin}}}]", [value], [value_min]) for pin, value, value_min in bits]
+                targets = [(f"[get_ports {{{pin}}}]", [pin]) for pin in pins]
             else:
-                targets = [(target, [value for _, value, _ in bits], [value for _, _, value in bits])]
-            for name, values, values_min in targets:
-                late_bits = [late_time(direction, v) for v in values if v[3] is not None]
-                early_bits = [early_time(direction, v) for v in values_min if v[3] is not None]
+                target = f"[get_ports {{{base}[*]}}]" if indexed else f"[get_ports {base}]"
+                targets = [(target, pins)]
+            for name, group in targets:
+                group_entries = [e for e in entries if e[1] in group]
+                late_bits = [figures[(e[0], e[1])][0] for e in group_entries if figures[(e[0], e[1])][0] is not None]
+                early_bits = [figures[(e[0], e[1])][1] for e in group_entries if figures[(e[0], e[1])][1] is not None]
                 if direction == "input":
                     maximum = up(max(late_bits)) if late_bits else defaults[0]
                     minimum = down(min(early_bits)) if early_bits else defaults[1]
-                    for v in values:
+                    for _, _, v, _ in group_entries:
                         if v[3] is not None:
                             note_margin(worst_margin, unit, v[3] + v[4] - maximum)
                 else:
                     maximum = PERIOD - UNCERTAINTY - down(min(late_bits)) if late_bits else defaults[0]
                     minimum = HOLD_UNCERTAINTY - up(max(early_bits)) if early_bits else defaults[1]
-                    for v in values:
+                    for _, _, v, _ in group_entries:
                         if v[3] is not None:
                             note_margin(worst_margin, unit, PERIOD - UNCERTAINTY - maximum - v[3])
                 lines.append(f"  {command} -clock clk_port_setup -max {maximum} {name}")

@@ -9,7 +9,7 @@ link_design -hier jmm_top
 read_sdc $::env(PORT_TIMES_SDC)
 
 set delay $::env(PORT_TIMES_DELAY)
-set units {u_txm u_rxm u_tas u_csr g_tsu.u_tsu u_crc_tx u_vfy}
+set units {u_txm u_rxm u_tas u_csr g_tsu.u_tsu u_crc_tx u_crc_rx u_vfy}
 
 # Times of a port, taken on the cells inside the unit
 # Hierarchical pins carry no slack of their own, so an input is timed at the cells that read it
