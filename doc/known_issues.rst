@@ -54,12 +54,17 @@ Proofs and sign-off
   jmm_tas is proved equal to the netlist its layout started from, which is
   part of the full-size netlist proved equal to the RTL, so the layout is tied
   to the RTL through that chain.
-* The gate unit's time registers were narrowed after release 1.0, and
-  ``make budgets``, ``make pnr``, ``make eqcheck`` and ``make gls`` were not
-  run again. The port budgets in syn/jmm.sdc, the layout, the equivalence
-  proofs and the gate-level run are those of release 1.0.
+* The gate unit's time registers were narrowed after release 1.0. The port
+  budgets in syn/jmm.sdc were regenerated from that netlist
+  (``make budgets``) and jmm_crc was laid out against them, but the other
+  units' layouts, the equivalence proofs and the gate-level run are those of
+  release 1.0.
 * The receive CRC instance is not laid out on its own. It is the same module
-  with the same parameters as the transmit instance, which is laid out.
+  with the same parameters as the transmit instance, which is laid out. Each
+  jmm_crc port budget is the tighter of the two instances', and the jmm_txm
+  and jmm_rxm ports that face either instance are budgeted against the same
+  figures, so the one layout meets the ports of both. The receive instance's
+  own netlist in the full-size synthesis is not the one laid out.
 * The gate-level run (``make gls``) takes one test, ``preempt_verify_timestamp``,
   on one seed. The bound checkers refer to RTL internals and are left out of
   it.
