@@ -513,50 +513,79 @@ module jmm_txm_chk (
     end
   end
 
-  // Events and levels of the judged cycle
-  logic prior_frag;
-  logic prior_waiting;
-  logic prior_waiting_rise;
-  logic prior_void;
-  logic prior_mpacket_frame;  // a preemptable frame sent as mPackets is open
-  logic inactive_open;  // a preemptable frame sent with SMD-E is open
+  // PREEMPTABLE FRAMES SENT WITH SMD-E
+  // Counted from the start decision to the /T/, because the next start
+  // decision can come before that /T/. A preemptable end closes one only
+  // when the header of the ending frame was SMD-E.
+  int   inactive_frames;
+  logic last_header_smd_e;
   wire  pre_end = |{txm_events[JMM_TXEV_PRE_FRAME], txm_events[JMM_TXEV_PRE_ERROR],
       txm_events[JMM_TXEV_PRE_UNDERRUN]};
+  wire  ending_smd_e = prior_header ? prior_express : last_header_smd_e;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prior_frag         <= 1'b0;
-      prior_waiting      <= 1'b0;
-      prior_waiting_rise <= 1'b0;
-      prior_void         <= 1'b1;
-      inactive_open      <= 1'b0;
+      inactive_frames   <= 0;
+      last_header_smd_e <= 1'b0;
     end else begin
-      prior_frag         <= txm_events[JMM_TXEV_FRAG];
-      prior_waiting      <= express_waiting;
-      prior_waiting_rise <= express_waiting && !prior_waiting;
-      prior_void         <= rxm_local_fault || rxm_remote_fault || inactive_open;
-      if (design_start_pre && !vfy_pre_active) inactive_open <= 1'b1;
-      else if (pre_end) inactive_open <= 1'b0;
+      if (prior_header) last_header_smd_e <= prior_express;
+      inactive_frames <= inactive_frames + int'(design_start_pre && !vfy_pre_active) -
+          int'(pre_end && ending_smd_e);
+    end
+  end
+
+  // Events and levels of the judged cycle
+  logic prior_frag;
+  logic prior_waiting;
+  logic prior_void;
+  logic prior_mpacket_frame;  // a preemptable frame sent as mPackets is open
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_frag    <= 1'b0;
+      prior_waiting <= 1'b0;
+      prior_void    <= 1'b1;
+    end else begin
+      prior_frag    <= txm_events[JMM_TXEV_FRAG];
+      prior_waiting <= express_waiting;
+      prior_void    <= rxm_local_fault || rxm_remote_fault || inactive_frames != 0;
     end
   end
 
   // EXPRESS WAIT BOUND
-  // The wait runs from instant (a), which the class selector reports on the
-  // pending request SELECT_LATENCY cycles later, or from the cycle after the
-  // previous express /T/, to the /S/ word of the frame. Windows that meet a
-  // link down or a preemptable frame sent with SMD-E are not judged.
+  // The wait runs to the /S/ word of the frame from the later of instants
+  // (a) and (b). Instant (a) starts the last unbroken run of express waiting,
+  // which the class selector reports on the pending request SELECT_LATENCY
+  // cycles late. The run holds from the first beat at the merge to its /S/.
+  // A first beat offered to the merge was taken at its port in the cycle
+  // before, so a gap in the request in that cycle does not break the run.
+  //
+  // Instant (b) is the cycle after the previous express /T/, or after an
+  // /E/ end or a drop the cycle in which the merge takes the frame's tlast
+  // beat. The port took that beat at least one cycle earlier, which the
+  // merge cannot see, so such a wait may be measured short by the bridge's
+  // queue. Windows that meet a link down or a preemptable frame sent with
+  // SMD-E are not judged.
   localparam int SELECT_LATENCY = 1;
+  localparam int TLAST_SLOTS = 4;
 
   function automatic int express_target(input logic [1:0] afs);
     return (64 * (1 + int'(afs)) + 86 + 7) / 8 + 12;
   endfunction
 
-  logic wait_armed;
-  logic wait_on_wire;
-  logic wait_blocked;  // waiting since a window that was not judged
-  int   wait_cycles;  // of the judged cycle while armed
-  int   since_express_term;
-  int   wait_target;
+  longint cycle_now;
+  logic   run_prior;  // express waiting in the judged cycle before
+  longint run_start;  // instant (a) of the run
+  longint tlast_cycle  [TLAST_SLOTS];  // express tlast beats taken, frames not yet ended
+  int     tlast_count;
+  logic   tlast_owed;  // an express frame ended with /E/ before the merge took its tlast beat
+  logic   previous_known;
+  longint previous_end;  // instant (b)
+  longint last_void;
+  int     exp_unsent;  // express frames started and not yet seen as /S/
+  logic   wait_judged;
+  longint wait_length;  // judged cycle to instant (a) or (b), whichever is later
+  int     wait_target;
 
   always_comb begin
     wait_target = express_target(csr_add_frag_size);
@@ -564,50 +593,101 @@ module jmm_txm_chk (
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
+    longint judged;
+    longint from;
+    longint run_from;
+    longint previous;
+    longint slots[TLAST_SLOTS];
+    logic   known;
+    logic   owed;
+    logic   express_end;
+    logic   express_bad_end;
+    int     count;
+    int     unsent;
+    logic   run;
     if (!rst_n) begin
-      wait_armed         <= 1'b0;
-      wait_on_wire       <= 1'b0;
-      wait_cycles        <= 0;
-      wait_blocked       <= 1'b0;
-      since_express_term <= 1000;
+      cycle_now      <= 0;
+      run_prior      <= 1'b0;
+      run_start      <= 0;
+      tlast_count    <= 0;
+      tlast_owed     <= 1'b0;
+      previous_known <= 1'b1;
+      previous_end   <= 0;
+      last_void      <= 0;
+      exp_unsent     <= 0;
+      wait_judged    <= 1'b0;
+      wait_length    <= 0;
+      for (int slot = 0; slot < TLAST_SLOTS; slot++) tlast_cycle[slot] <= 0;
     end else begin
-      if (since_express_term < 1000) since_express_term <= since_express_term + 1;
-      if (prior_void) begin
-        wait_armed   <= 1'b0;
-        wait_on_wire <= 1'b0;
-        wait_blocked <= 1'b1;
-      end else if (wait_blocked) begin
-        if (prior_express) wait_on_wire <= 1'b1;
-        if (!prior_waiting || (wait_on_wire && prior_term)) begin
-          wait_blocked <= 1'b0;
-          wait_on_wire <= 1'b0;
-        end
-      end else if (wait_armed) begin
-        if (prior_express) begin
-          wait_armed   <= 1'b0;
-          wait_on_wire <= 1'b1;
-        end else begin
-          wait_cycles <= wait_cycles + 1;
-        end
-      end else if (wait_on_wire) begin
-        if (prior_term) begin
-          wait_on_wire       <= 1'b0;
-          since_express_term <= 0;
-        end
-      end else if (prior_express) begin
-        wait_on_wire <= 1'b1;
-      end else if (prior_waiting) begin
-        wait_armed <= 1'b1;
-        wait_cycles <= 1 + (!prior_waiting_rise ? 0 :
-            (since_express_term < SELECT_LATENCY ? since_express_term : SELECT_LATENCY));
+      judged = cycle_now - 1;
+      previous = previous_end;
+      known = previous_known;
+      owed = tlast_owed;
+      count = tlast_count;
+      unsent = exp_unsent;
+      for (int slot = 0; slot < TLAST_SLOTS; slot++) slots[slot] = tlast_cycle[slot];
+      express_bad_end = txm_events[JMM_TXEV_EXP_ERROR] || txm_events[JMM_TXEV_EXP_UNDERRUN] ||
+          txm_events[JMM_TXEV_EXP_DROP];
+      express_end = txm_events[JMM_TXEV_EXP_FRAME] || express_bad_end;
+
+      // Run of the judged cycle
+      run = prior_waiting || exp_unsent != 0 || exp_first_offer;
+      run_from = (run && !run_prior) ? judged - SELECT_LATENCY : run_start;
+
+      // Express /S/ in the judged word
+      if (prior_express && unsent != 0) begin
+        unsent = unsent - 1;
+        known  = 1'b0;
       end
+
+      // Tlast beats and frame ends, both in client stream order
+      if (exp_take && tas_exp_tlast) begin
+        if (owed) begin
+          previous = cycle_now;
+          known    = 1'b1;
+          owed     = 1'b0;
+        end else begin
+          if (count < TLAST_SLOTS) slots[count] = cycle_now;
+          count++;
+        end
+      end
+      if (express_end && count == 0) begin
+        owed  = 1'b1;
+        known = 1'b0;
+      end else if (express_end) begin
+        previous = express_bad_end ? slots[0] : cycle_now + 1;
+        known = 1'b1;
+        for (int slot = 0; slot + 1 < TLAST_SLOTS; slot++) slots[slot] = slots[slot+1];
+        count--;
+      end
+      if (exp_drop_head) known = 1'b0;
+      unsent = unsent + int'(exp_frame_start);
+
+      from = (previous > run_from) ? previous : run_from;
+      cycle_now <= cycle_now + 1;
+      run_prior <= run;
+      run_start <= run_from;
+      previous_end <= previous;
+      previous_known <= known;
+      tlast_owed <= owed;
+      tlast_count <= count;
+      exp_unsent <= unsent;
+      for (int slot = 0; slot < TLAST_SLOTS; slot++) tlast_cycle[slot] <= slots[slot];
+      if (prior_void) last_void <= judged;
+      wait_judged <= run && known && !prior_express && !prior_void && last_void < from;
+      wait_length <= judged + 1 - from;
     end
   end
 
   a_express_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wait_armed && !prior_void |-> wait_cycles <= wait_target)
+  assert property (@(posedge clk) disable iff (!rst_n) wait_judged |-> wait_length <= wait_target)
   else report("a_express_wait");
+
+  a_express_wait_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tlast_count >= 0 && tlast_count <= TLAST_SLOTS && exp_unsent >= 0 && exp_unsent <= 3 &&
+      inactive_frames >= 0 && inactive_frames <= 2)
+  else report("a_express_wait_tracking");
 
   // FRAGMENT RULES
   // A non-final mPacket carries at least the minimum fragment of the frame's
