@@ -451,7 +451,38 @@ module jmm_rxm_order_chk (
   logic delivered_ok;
   logic delivered_owed;
 
-  wire fault_level = rxm_local_fault || rxm_remote_fault;
+  // WIRE DELAY
+  // The over-length check takes MAX_FRAME_LEN three cycles after the word
+  // that ends the mPacket, so the wire and the fault levels are walked that
+  // many cycles late.
+  localparam int LENGTH_DELAY = 3;
+
+  logic [63:0] rxd_delay [LENGTH_DELAY];
+  logic [ 7:0] rxc_delay [LENGTH_DELAY];
+  logic        fault_delay[LENGTH_DELAY];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < LENGTH_DELAY; stage++) begin
+        rxd_delay[stage]   <= {8{WIRE_IDLE}};
+        rxc_delay[stage]   <= 8'hFF;
+        fault_delay[stage] <= 1'b0;
+      end
+    end else begin
+      rxd_delay[0]   <= xgmii_rxd;
+      rxc_delay[0]   <= xgmii_rxc;
+      fault_delay[0] <= rxm_local_fault || rxm_remote_fault;
+      for (int stage = 1; stage < LENGTH_DELAY; stage++) begin
+        rxd_delay[stage]   <= rxd_delay[stage-1];
+        rxc_delay[stage]   <= rxc_delay[stage-1];
+        fault_delay[stage] <= fault_delay[stage-1];
+      end
+    end
+  end
+
+  wire [63:0] wire_rxd = rxd_delay[LENGTH_DELAY-1];
+  wire [ 7:0] wire_rxc = rxc_delay[LENGTH_DELAY-1];
+  wire fault_level = fault_delay[LENGTH_DELAY-1];
 
   always @(posedge clk or negedge rst_n) begin
     logic    [ 7:0] octet;
@@ -504,8 +535,8 @@ module jmm_rxm_order_chk (
       if (tail_open && (fault_level || since_fault < FAULT_WINDOW)) listed[$].judged = 1'b0;
 
       for (int lane = 0; lane < 8; lane++) begin
-        octet   = xgmii_rxd[lane*8+:8];
-        control = xgmii_rxc[lane];
+        octet   = wire_rxd[lane*8+:8];
+        control = wire_rxc[lane];
         start   = control && octet == WIRE_START && (lane == 0 || lane == 4);
         if (in_packet && !control) begin
           if (position == 6) octet6 = octet;
