@@ -281,35 +281,54 @@ module jmm_txm_formal #(
   end
 
   // EXPRESS WAIT
-  // An express frame waits from instant (a) or from the cycle after the
-  // previous express /T/, whichever is later, to the cycle of its /S/ word.
+  // An express frame waits to the cycle of its /S/ word from the later of
+  // instant (a) and instant (b). Instant (b) is the cycle after the previous
+  // express /T/, or after an /E/ end the cycle after its tlast beat was taken.
+  // Frames are announced here only once the previous tlast beat was taken,
+  // so after an /E/ end instant (a) is the later one, and the wait may run
+  // while that frame is still on the wire. Instants are judged cycle numbers.
   logic [1:0] waiting;  // frames arrived and not started
   logic on_wire;  // express frame between its /S/ and its /T/
-  logic counting_q;
-  logic [6:0] wait_q;
-  logic term_prior;  // the express /T/ was in the judged cycle before
+  logic wire_error;  // the express frame on the wire has sent /E/
+  logic [7:0] judged_cycle;
+  logic [7:0] first_a;  // instant (a) of the oldest waiting frame
+  logic [7:0] second_a;
+  logic [7:0] previous_b;  // instant (b) after a /T/ without /E/
 
+  // Instant (a) lies SELECT_LATENCY cycles before the rise of the request.
   wire [1:0] waiting_now = waiting + {1'b0, arrive};
-  wire counting = waiting_now != 2'd0 && !on_wire;
-  // Instant (a) lies SELECT_LATENCY cycles before the rise of the request,
-  // but not before the cycle after the previous express /T/.
-  wire [6:0] wait_now = (counting && counting_q) ? wait_q + 7'd1 :
-      (counting && arrive && !term_prior) ? SELECT_LATENCY[6:0] : 7'd0;
+  wire [7:0] arrive_a = judged_cycle - SELECT_LATENCY[7:0];
+  wire [7:0] first_now = (waiting == 2'd0) ? arrive_a : first_a;
+  wire [7:0] second_now = (waiting == 2'd1) ? arrive_a : second_a;
+  wire error_end = wire_error || (on_wire && error_octet);
+  wire [7:0] wait_from = (error_end || first_now > previous_b) ? first_now : previous_b;
+  wire counting = waiting_now != 2'd0 && (!on_wire || error_end);
+  wire [6:0] wait_now = counting ? 7'(judged_cycle - wait_from) : 7'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waiting    <= 2'd0;
-      on_wire    <= 1'b0;
-      counting_q <= 1'b0;
-      wait_q     <= 7'd0;
-      term_prior <= 1'b0;
+      waiting      <= 2'd0;
+      on_wire      <= 1'b0;
+      wire_error   <= 1'b0;
+      judged_cycle <= 8'd4;
+      first_a      <= 8'd0;
+      second_a     <= 8'd0;
+      previous_b   <= 8'd0;
     end else begin
-      waiting    <= waiting_now - {1'b0, express_start};
-      counting_q <= counting && !express_start;
-      wait_q     <= wait_now;
-      term_prior <= on_wire && term;
-      if (express_start) on_wire <= 1'b1;
-      else if (term) on_wire <= 1'b0;
+      waiting      <= waiting_now - {1'b0, express_start};
+      judged_cycle <= judged_cycle + 8'd1;
+      first_a      <= express_start ? second_now : first_now;
+      second_a     <= second_now;
+      if (express_start) begin
+        on_wire    <= 1'b1;
+        wire_error <= 1'b0;
+      end else if (term) begin
+        on_wire    <= 1'b0;
+        wire_error <= 1'b0;
+        if (on_wire && !error_end) previous_b <= judged_cycle + 8'd1;
+      end else if (on_wire && error_octet) begin
+        wire_error <= 1'b1;
+      end
     end
   end
 
@@ -355,7 +374,7 @@ module jmm_txm_formal #(
   // REACHABILITY, checked apart in cover mode
   always @(posedge clk) begin
     if (started && rst_n) begin
-      c_express : cover (express_start && wait_q > 7'd8);
+      c_express : cover (express_start && wait_now > 7'd8);
       c_cut : cover (packet_end && frag_end);
       c_resume : cover (header && smd_c);
       c_worst : cover (counting && wait_now == WORST[6:0]);
