@@ -80,6 +80,7 @@ class jmm_bridge;
           keep[lane] = 1'b1;
         end
       end
+      if (b == f.bad_keep_beat) keep = f.bad_keep;
       port[cls].tdata  <= word;
       port[cls].tkeep  <= keep;
       port[cls].tlast  <= (b == nbeats - 1);

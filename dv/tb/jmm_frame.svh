@@ -16,6 +16,8 @@ class jmm_frame;
   int unsigned tuser_length;  // length field on the first beat
   int gap_after_beat = -1;  // tvalid dropped after this beat
   int gap_cycles = 0;
+  int bad_keep_beat = -1;  // beat driven with bad_keep in place of its mask
+  bit [7:0] bad_keep;
   longint arrival_cycle = 0;  // earliest cycle the first beat shows
 
   // filled in by the bridge and the scoreboard

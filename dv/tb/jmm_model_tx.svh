@@ -14,8 +14,35 @@ class jmm_tx_cfg;
   bit check_cut_timing = 1;  // every word held against the cut rule
   bit mode_uncertain;  // preemption active may change before the next header
 
+  // A write takes effect in the cycle after it completes. The value before
+  // the last timed write is kept for first beats around it.
+  bit [7:0] class_express_before = JMM_CLASS_EXPRESS_RESET;
+  longint class_express_from = -1;
+  int max_frame_before = JMM_MAX_FRAME_LEN_RESET;
+  longint max_frame_from = -1;
+
   function bit is_express(int cls);
     return class_express[cls];
+  endfunction
+
+  function void class_express_written(bit [7:0] value, longint complete_cycle);
+    class_express_before = class_express;
+    class_express = value;
+    class_express_from = complete_cycle + 1;
+  endfunction
+
+  function void max_frame_written(int value, longint complete_cycle);
+    max_frame_before = max_frame_octets;
+    max_frame_octets = value;
+    max_frame_from = complete_cycle + 1;
+  endfunction
+
+  function bit [7:0] class_express_at(longint cycle);
+    return cycle < class_express_from ? class_express_before : class_express;
+  endfunction
+
+  function int max_frame_at(longint cycle);
+    return cycle < max_frame_from ? max_frame_before : max_frame_octets;
   endfunction
 
   function int max_data_octets();
@@ -35,6 +62,9 @@ class jmm_expect;
   bit express_client;
   bit mpacket_mode;  // sent as SMD-S mPackets, else SMD-E
   bit mode_either;  // accepted while the active flag was changing
+  bit client_either;  // accepted while CLASS_EXPRESS changed, in both client queues
+  bit preempt_active;  // at the first beat
+  bit mode_uncertain;
   byte unsigned data[];  // padded data of a good ending
   bit [31:0] fcs;
   bit link_down;  // accepted while the link was down
@@ -50,12 +80,29 @@ class jmm_expect;
   int prefix;  // data octets before /E/
   int error_kind;  // transmit event of the outcome
 
+  function void set_client(bit express);
+    express_client = express;
+    mpacket_mode = !express && preempt_active;
+    mode_either = !express && mode_uncertain;
+    frame.express = express;
+  endfunction
+
+  // tkeep of beat b (from 0) that the length field asks for
+  function bit [7:0] keep_mask(int b);
+    int last = frame.claimed_beats() - 1;
+    if (b < last) return 8'hFF;
+    return 8'((9'h1 << (frame.tuser_length - 8 * last)) - 1);
+  endfunction
+
   // The outcome depends on gaps seen after the first beat, so it is worked
-  // out when the frame reaches the wire. The first fault by beat wins.
+  // out when the frame reaches the wire. The first fault by beat wins, and
+  // the over-length fault concerns beat N + 1.
   function void resolve();
     int length = frame.tuser_length;
     int actual = frame.data.size();
     int fault_beat = 1 << 30;
+    int over_beat = 1 << 30;
+    int keep_beat = frame.bad_keep_beat;
     bit underrun = 0;
     if (link_down) begin
       ending = END_DROPPED;
@@ -64,17 +111,19 @@ class jmm_expect;
       return;
     end
 
-    if (length + WIRE_CRC_OCTETS > max_frame_octets) begin
-      ending = END_ERROR;
-      prefix = 8 * ((max_frame_octets - WIRE_CRC_OCTETS) / 8);
-      error_kind = express_client ? JMM_TXEV_EXP_ERROR : JMM_TXEV_PRE_ERROR;
-      return;
-    end
+    if (length + WIRE_CRC_OCTETS > max_frame_octets)
+      over_beat = (max_frame_octets - WIRE_CRC_OCTETS) / 8 + 1;
 
-    // length mismatch: tlast early, tlast missing, or a last-beat tkeep
+    // length mismatch: tlast early, tlast missing, or a beat whose tkeep is
+    // not the mask of L
     if (length == 0) fault_beat = 1;
-    else if (actual != length)
-      fault_beat = frame.beats() < frame.claimed_beats() ? frame.beats() : frame.claimed_beats();
+    else begin
+      if (actual != length)
+        fault_beat = frame.beats() < frame.claimed_beats() ? frame.beats() : frame.claimed_beats();
+      if (keep_beat >= 0 && keep_beat < frame.beats() && keep_beat < frame.claimed_beats() &&
+          frame.bad_keep != keep_mask(keep_beat) && keep_beat + 1 < fault_beat)
+        fault_beat = keep_beat + 1;
+    end
 
     // underrun: the gap stands in place of the beat it delays
     if (frame.underrun_beats >= 0 && frame.underrun_beats + 1 <= fault_beat) begin
@@ -82,7 +131,11 @@ class jmm_expect;
       underrun   = 1;
     end
 
-    if (fault_beat == 1 << 30) begin
+    if (over_beat < 1 << 30 && over_beat <= fault_beat) begin
+      ending = END_ERROR;
+      prefix = 8 * (over_beat - 1);
+      error_kind = express_client ? JMM_TXEV_EXP_ERROR : JMM_TXEV_PRE_ERROR;
+    end else if (fault_beat == 1 << 30) begin
       ending = END_GOOD;
       prefix = data.size();
       error_kind = express_client ? JMM_TXEV_EXP_FRAME : JMM_TXEV_PRE_FRAME;
@@ -223,23 +276,31 @@ class jmm_model_tx;
     return 0;
   endfunction
 
-  // Called by the bridge at the cycle the first beat is taken.
+  // Called by the bridge at the cycle the first beat is taken. A frame
+  // whose client is open goes into both queues until the wire shows it.
   function void frame_accepted(jmm_frame f);
     jmm_expect e = predict(f);
     e.queued_cycle = jmm_now();
     expected[e.express_client].push_back(e);
+    if (e.client_either) expected[!e.express_client].push_back(e);
   endfunction
 
+  // The client selects from the classes eligible two cycles before it takes
+  // the first beat, so a CLASS_EXPRESS change that takes effect in one of
+  // the two cycles after that leaves either client. MAX_FRAME_LEN is the
+  // value in the cycle of the first beat.
   function jmm_expect predict(jmm_frame f);
     jmm_expect e = new();
     int octets;
+    bit [7:0] map_now = cfg.class_express_at(jmm_now());
+    bit [7:0] map_selected = cfg.class_express_at(jmm_now() - 2);
     e.frame = f;
-    e.express_client = cfg.is_express(f.cls);
-    e.mpacket_mode = !e.express_client && cfg.preempt_active;
-    e.mode_either = !e.express_client && cfg.mode_uncertain;
-    e.max_frame_octets = cfg.max_frame_octets;
+    e.preempt_active = cfg.preempt_active;
+    e.mode_uncertain = cfg.mode_uncertain;
+    e.set_client(map_now[f.cls]);
+    e.client_either = map_now[f.cls] != map_selected[f.cls];
+    e.max_frame_octets = cfg.max_frame_at(jmm_now());
     e.add_frag_size = cfg.add_frag_size;
-    f.express = e.express_client;
 
     octets = f.data.size() < WIRE_MIN_DATA_OCTETS ? WIRE_MIN_DATA_OCTETS : f.data.size();
     e.data = new[octets];

@@ -204,17 +204,33 @@ class jmm_scoreboard;
     for (int i = 0; i < model.expected[client].size(); i++) begin
       jmm_expect e = model.expected[client][i];
       bit sendable = !e.link_down || e.drop_allowed;
+      if (e.client_either) e.set_client(client);
       if (sendable && packet_matches(e, p, 1) != MATCH_NONE) return i;
-      if (!e.link_down && !e.drop_allowed) return -1;
+      if (!e.link_down && !e.drop_allowed && !e.client_either) return -1;
     end
     return -1;
   endfunction
 
+  // A frame that either client may have taken leaves the queue of the one
+  // that did not.
+  function void settle_client(jmm_expect e, int client);
+    for (int i = model.expected[!client].size() - 1; i >= 0; i--)
+    if (model.expected[!client][i] == e) model.expected[!client].delete(i);
+    e.client_either = 0;
+    e.set_client(client);
+  endfunction
+
   function void retire_drops(int client, int count);
     repeat (count) begin
-      void'(model.expected[client].pop_front());
+      jmm_expect e = model.expected[client].pop_front();
+      if (e.client_either) begin
+        e.client_either = 0;
+        e.set_client(!client);
+        continue;
+      end
       model.count(client ? JMM_TXEV_EXP_DROP : JMM_TXEV_PRE_DROP);
       drops[client]++;
+      if (client) wait_checker.dropped(e.frame);
     end
   endfunction
 
@@ -290,6 +306,7 @@ class jmm_scoreboard;
 
     retire_drops(client, index);
     e = model.expected[client].pop_front();
+    if (e.client_either) settle_client(e, client);
     e.link_down = 0;
     if (e.mode_either) e.mpacket_mode = p.kind == jmm_mpacket::KIND_START;
     matched[client]++;
@@ -602,7 +619,9 @@ class jmm_scoreboard;
     int total = 0;
     for (int c = 0; c < 2; c++) begin
       for (int i = 0; i < model.expected[c].size(); i++)
-      if (!model.expected[c][i].link_down && !model.expected[c][i].drop_allowed) total++;
+      if (!model.expected[c][i].link_down && !model.expected[c][i].drop_allowed &&
+          !(c == 0 && model.expected[c][i].client_either))
+        total++;
       if (cfg.loopback) total += rx_expected[c].size();
       if (c == 0 && open_frame != null && model.link_changes == open_link_changes) total++;
     end

@@ -59,5 +59,6 @@ package jmm_tb_pkg;
   `include "jmm_merge_tests.svh"
   `include "jmm_time_tests.svh"
   `include "jmm_cover_tests.svh"
+  `include "jmm_egress_tests.svh"
   `include "jmm_top_tests.svh"
 endpackage

@@ -108,7 +108,11 @@ class jmm_tx_env;
   // out in either mode.
   function void mode_uncertain(bit on);
     cfg.mode_uncertain = on;
-    if (on) for (int i = 0; i < model.expected[0].size(); i++) model.expected[0][i].mode_either = 1;
+    if (on)
+      for (int i = 0; i < model.expected[0].size(); i++) begin
+        model.expected[0][i].mode_either = 1;
+        model.expected[0][i].mode_uncertain = 1;
+      end
   endfunction
 
   // Partner or loopback on the receive XGMII, switched with the wire quiet.

@@ -1,7 +1,10 @@
 class jmm_wait_checker;
   jmm_tx_cfg cfg;
 
-  longint previous_end_cycle = -1;  // /T/ word of the last express frame
+  // last express-client frame ended on the wire or dropped
+  jmm_frame previous;
+  longint previous_end_cycle = -1;  // its /T/ word
+  bit previous_cut_short;  // ended with /E/ or dropped at link down
   longint waits[$];  // cycles
   int frame_ids[$];
   longint max_wait[4];  // per addFragSize
@@ -14,7 +17,22 @@ class jmm_wait_checker;
   endfunction
 
   function void restart();
+    previous = null;
     previous_end_cycle = -1;
+  endfunction
+
+  function void dropped(jmm_frame f);
+    previous = f;
+    previous_cut_short = 1;
+  endfunction
+
+  // Instant (b): the cycle after the previous express /T/ word, or after
+  // the previous frame's tlast beat when it ended with /E/ or was dropped,
+  // since the client drains it first.
+  function longint queue_instant();
+    if (previous == null) return -1;
+    if (previous_cut_short && previous.last_cycle >= 0) return previous.last_cycle + 1;
+    return previous_end_cycle + 1;
   endfunction
 
   // Longest preemptable stretch that cannot be cut: header, F + 59 data
@@ -35,18 +53,21 @@ class jmm_wait_checker;
     return (wire_bound_octets(add_frag_size) + 7) / 8 + 12;
   endfunction
 
-  // Called for every express mPacket once its frame is known. Both instants
-  // are cycles, the later of the head of an open class and the cycle after
-  // the previous express /T/ word.
+  // Called for every express mPacket once its frame is known. The wait
+  // runs from the later of instants (a) and (b). Instant (a) begins the last
+  // unbroken run in which the frame is eligible. Gates stay open and no fit
+  // check refuses in this environment, so that run begins at the head.
   function string record(jmm_frame f, jmm_mpacket p);
     longint from_cycle = f.head_cycle;
+    longint after_previous = queue_instant();
     longint wait_cycles;
     int     afs = cfg.add_frag_size;
     string  text = "";
-    if (previous_end_cycle >= 0 && previous_end_cycle + 1 > from_cycle)
-      from_cycle = previous_end_cycle + 1;
+    if (after_previous > from_cycle) from_cycle = after_previous;
     wait_cycles = p.start_cycle - from_cycle;
+    previous = f;
     previous_end_cycle = p.end_cycle;
+    previous_cut_short = p.error_end;
 
     waits.push_back(wait_cycles);
     frame_ids.push_back(f.id);

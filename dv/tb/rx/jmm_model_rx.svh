@@ -34,6 +34,9 @@ endclass
 
 class jmm_model_rx;
   int max_frame_len = JMM_MAX_FRAME_LEN_RESET;
+  int max_frame_before = JMM_MAX_FRAME_LEN_RESET;  // value before the last timed write
+  longint max_frame_from = -1;  // first cycle of max_frame_len
+  static const int max_frame_delay = 3;  // value used this many cycles after the /T/ word
 
   jmm_rx_item express_queue[$];
   jmm_rx_item preempt_queue[$];
@@ -90,6 +93,19 @@ class jmm_model_rx;
     preempt_queue.delete();
   endfunction
 
+  // A write that completes in cycle c takes effect in cycle c + 1.
+  function void max_frame_written(int value, longint complete_cycle);
+    max_frame_before = max_frame_len;
+    max_frame_len = value;
+    max_frame_from = complete_cycle + 1;
+  endfunction
+
+  // The /T/ word is on xgmii_rxd in the cycle after the edge it was driven at.
+  function int max_frame_for(jmm_link_packet mp);
+    longint cycle = jmm_cycle_at(mp.end_time) + 1 + max_frame_delay;
+    return cycle < max_frame_from ? max_frame_before : max_frame_len;
+  endfunction
+
   static function int index_of(bit [7:0] value, bit [7:0] values[4]);
     foreach (values[i]) if (values[i] == value) return i;
     return -1;
@@ -133,7 +149,7 @@ class jmm_model_rx;
     string cause = "";
     if (!mp.normal_end) cause = "abnormal end";
     else if (first && mp.payload.size() < 64) cause = "runt";
-    else if (open_data.size() + 4 > max_frame_len) cause = "over-length";
+    else if (open_data.size() + 4 > max_frame_for(mp)) cause = "over-length";
     else if (mp.crc_field() == mcrc) return;
     else if (mp.crc_field() != fcs) cause = "CRC";
     if (cause == "" && open_packets > 1) count("ASM_OK");
@@ -201,7 +217,7 @@ class jmm_model_rx;
         string cause = "";
         if (!mp.normal_end) cause = "abnormal end";
         else if (mp.payload.size() < 64) cause = "runt";
-        else if (mp.data.size() + 4 > max_frame_len) cause = "over-length";
+        else if (mp.data.size() + 4 > max_frame_for(mp)) cause = "over-length";
         else if (mp.crc_field() != fcs) cause = "CRC";
         deliver(1'b1, mp.data, cause != "", mp, cause);
         return;

@@ -1,0 +1,594 @@
+class jmm_egress_tests;
+  jmm_tx_env env;
+  int        write_latency = -1;  // cycles from the call of a write to its completing cycle
+
+  function new(jmm_tx_env env);
+    this.env = env;
+  endfunction
+
+  static function bit has_test(string name);
+    case (name)
+      "tx_tkeep_mid_frame", "tx_port_gap_underrun", "class_express_switch",
+      "max_frame_len_first_beat", "express_wait_two_smd_e", "express_wait_after_abort",
+      "rx_max_frame_len_write":
+      return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  task run(string name);
+    case (name)
+      "tx_tkeep_mid_frame": tx_tkeep_mid_frame();
+      "tx_port_gap_underrun": tx_port_gap_underrun();
+      "class_express_switch": class_express_switch();
+      "max_frame_len_first_beat": max_frame_len_first_beat();
+      "express_wait_two_smd_e": express_wait_two_smd_e();
+      "express_wait_after_abort": express_wait_after_abort();
+      "rx_max_frame_len_write": rx_max_frame_len_write();
+      default: env.fail($sformatf("no test named %s", name));
+    endcase
+  endtask
+
+  function void check(bit condition, string text);
+    if (!condition) env.fail(text);
+  endfunction
+
+  // WIRE RESULTS
+  // Looked up among the kept packets by the cycle of the frame's /S/ word,
+  // so these checks do not depend on the model.
+  function jmm_mpacket packet_of(jmm_frame f);
+    foreach (env.scoreboard.packets[i])
+    if (f.wire_start_cycle >= 0 && env.scoreboard.packets[i].start_cycle == f.wire_start_cycle)
+      return env.scoreboard.packets[i];
+    return null;
+  endfunction
+
+  function void expect_error_end(jmm_frame f, int octets, string what);
+    jmm_mpacket p = packet_of(f);
+    if (p == null) env.fail($sformatf("%s: %s not seen on the wire", what, f.describe()));
+    else
+      check(p.error_end && p.raw.size() == 7 + octets, $sformatf(
+            "%s: %s sent as %s with %0d data octets, /E/ after %0d expected",
+            what,
+            f.describe(),
+            p.describe(),
+            p.raw.size() - 7,
+            octets
+            ));
+  endfunction
+
+  function void expect_whole(jmm_frame f, string what);
+    jmm_mpacket p = packet_of(f);
+    int octets = f.data.size() < WIRE_MIN_DATA_OCTETS ? WIRE_MIN_DATA_OCTETS : f.data.size();
+    if (p == null) env.fail($sformatf("%s: %s not seen on the wire", what, f.describe()));
+    else
+      check(!p.error_end && p.body.size() == octets, $sformatf(
+            "%s: %s sent as %s, whole frame of %0d octets expected",
+            what,
+            f.describe(),
+            p.describe(),
+            octets
+            ));
+  endfunction
+
+  task counter_read(bit [11:0] addr, output bit [31:0] value);
+    env.reg_read(addr, value);
+  endtask
+
+  // TIMED WRITES
+  // The model learns the completing cycle of each write, since the value is
+  // in force from the next cycle.
+  task set_class_express(bit [7:0] value);
+    env.reg_write(JMM_REG_CLASS_EXPRESS, {24'h0, value});
+    env.cfg.class_express_written(value, env.rx_env.apb.complete_cycle);
+  endtask
+
+  task set_max_frame(int value);
+    env.reg_write(JMM_REG_MAX_FRAME_LEN, value);
+    env.cfg.max_frame_written(value, env.rx_env.apb.complete_cycle);
+  endtask
+
+  task measure_write_latency();
+    longint called;
+    if (write_latency >= 0) return;
+    env.cycles(1);
+    called = jmm_now();
+    env.reg_write(JMM_REG_MAX_FRAME_LEN, env.cfg.max_frame_octets);
+    write_latency = int'(env.rx_env.apb.complete_cycle - called);
+    $display("APB write completes %0d cycles after the call", write_latency);
+  endtask
+
+  task wait_until(longint cycle, string what);
+    if (jmm_now() > cycle) env.fail($sformatf("%s: cycle %0d already passed", what, cycle));
+    while (jmm_now() < cycle) env.cycles(1);
+  endtask
+
+  // MID-FRAME TKEEP
+  // A bad frame and then a good one on the same class, which must come
+  // through intact.
+  task automatic keep_case(int cls, int length, int beat, bit [7:0] keep, int octets, string what);
+    jmm_frame bad = env.make_frame(cls, length);
+    bad.bad_keep_beat = beat;
+    bad.bad_keep = keep;
+    env.send(bad);
+    env.send(env.make_frame(cls, 64 + $urandom_range(200, 0)));
+    env.drain(20000, bad.describe());
+    expect_error_end(bad, octets, $sformatf("%s, beat %0d tkeep %02h", what, beat + 1, keep));
+  endtask
+
+  task tx_tkeep_mid_frame();
+    bit [7:0] values[6] = '{8'hE2, 8'h00, 8'h7F, 8'hFE, 8'h01, 8'hF7};
+    bit [31:0] count_before;
+    bit [31:0] count_after;
+    int bad_frames = 0;
+    env.scoreboard.keep_packets = 1;
+
+    // Reported input: 200 octets on an express class, beat 6 with 0xE2
+    env.configure(8'hFF, 0);
+    env.counters_mark();
+    counter_read(JMM_REG_CNT_TX_EXP_ERRORS, count_before);
+    keep_case(3, 200, 5, 8'hE2, 40, "reported frame");
+    counter_read(JMM_REG_CNT_TX_EXP_ERRORS, count_after);
+    check(count_after - count_before == 1, $sformatf(
+          "TX_EXP_ERRORS moved by %0d, 1 expected", count_after - count_before));
+    bad_frames++;
+    env.counters_check();
+
+    // Every beat of a 200-octet frame, on both clients
+    env.configure(8'hF0, 1);
+    env.counters_mark();
+    for (int beat = 0; beat < 25; beat++) begin
+      for (int client = 0; client < 2; client++) begin
+        keep_case(client ? 6 : 1, 200, beat, values[(beat+client)%6], 8 * beat, "every beat");
+        bad_frames++;
+      end
+    end
+
+    // A short last beat, where the mask is 0x1F
+    keep_case(5, 197, 24, 8'hFF, 192, "short last beat");
+    keep_case(2, 197, 24, 8'h0F, 192, "short last beat");
+    bad_frames += 2;
+
+    // Random lengths, beats and values
+    for (int i = 0; i < 16; i++) begin
+      int length = $urandom_range(1514, 9);
+      int beat = $urandom_range((length + 7) / 8 - 1, 0);
+      int last = (length + 7) / 8 - 1;
+      bit [7:0] mask = beat < last ? 8'hFF : 8'((9'h1 << (length - 8 * last)) - 1);
+      bit [7:0] keep;
+      do keep = $urandom; while (keep == mask);
+      keep_case($urandom_range(7, 0), length, beat, keep, 8 * beat, "random");
+      bad_frames++;
+    end
+
+    // Over-length: a bad beat before beat N + 1 wins, at N + 1 or later the
+    // over-length fault does (N = 189 for 1518)
+    keep_case(6, 1600, 9, 8'hE2, 72, "over-length, beat before N + 1");
+    keep_case(1, 1600, 9, 8'h3F, 72, "over-length, beat before N + 1");
+    keep_case(6, 1600, 189, 8'h00, 1512, "over-length, beat N + 1");
+    keep_case(1, 1600, 195, 8'h0F, 1512, "over-length, beat after N + 1");
+    bad_frames += 4;
+
+    env.counters_check();
+    check(env.scoreboard.error_endings[0] + env.scoreboard.error_endings[1] == bad_frames,
+          $sformatf(
+          "%0d /E/ endings for %0d bad frames",
+          env.scoreboard.error_endings[0] + env.scoreboard.error_endings[1],
+          bad_frames
+          ));
+    env.scoreboard.keep_packets = 0;
+  endtask
+
+  // PORT GAP UNDERRUN
+  // A gap counts only in a cycle where the port is ready, which the bridge
+  // records. The gap stands in place of the beat it delays.
+  task automatic gap_case(int cls, int length, int after_beat, int gap_cycles, string what,
+                          output jmm_frame bad);
+    bad = env.make_frame(cls, length);
+    bad.gap_after_beat = after_beat;
+    bad.gap_cycles = gap_cycles;
+    env.send(bad);
+    env.send(env.make_frame(cls, 64 + $urandom_range(200, 0)));
+    env.drain(20000, bad.describe());
+    if (bad.underrun_beats >= 0) begin
+      int over_beat = (env.cfg.max_frame_octets - WIRE_CRC_OCTETS) / 8 + 1;
+      int octets = length + WIRE_CRC_OCTETS > env.cfg.max_frame_octets &&
+          bad.underrun_beats + 1 >= over_beat ? 8 * (over_beat - 1) : 8 * bad.underrun_beats;
+      expect_error_end(bad, octets, $sformatf(
+                       "%s, gap of %0d after beat %0d", what, gap_cycles, after_beat + 1));
+    end else expect_whole(bad, $sformatf("%s, gap not seen by a ready port", what));
+  endtask
+
+  task tx_port_gap_underrun();
+    int gap_beats[9] = '{0, 1, 2, 3, 4, 7, 15, 30, 36};
+    bit [31:0] count_before;
+    bit [31:0] value;
+    int provoked = 0;
+    int cases = 0;
+    jmm_frame f;
+    env.scoreboard.keep_packets = 1;
+
+    // Reported input: beats 1 and 2, one cycle without tvalid, the rest
+    env.configure(8'hFF, 0);
+    env.counters_mark();
+    counter_read(JMM_REG_CNT_TX_EXP_UNDERRUNS, count_before);
+    gap_case(2, 300, 1, 1, "reported frame", f);
+    check(f.underrun_beats == 2, $sformatf(
+          "reported frame: gap cycle after beat 2 not seen with eg_tready high (%0d)",
+          f.underrun_beats));
+    expect_error_end(f, 16, "reported frame");
+    counter_read(JMM_REG_CNT_TX_EXP_UNDERRUNS, value);
+    check(value - count_before == 1, $sformatf(
+          "TX_EXP_UNDERRUNS moved by %0d, 1 expected", value - count_before));
+    env.counters_check();
+
+    // Gaps after early and later beats, one to three cycles, both clients
+    env.configure(8'hF0, 1);
+    env.counters_mark();
+    for (int client = 0; client < 2; client++) begin
+      foreach (gap_beats[i]) begin
+        gap_case(client ? 7 : 0, 300, gap_beats[i], 1 + (i + client) % 3, "sweep", f);
+        cases++;
+        if (f.underrun_beats >= 0) provoked++;
+      end
+    end
+
+    // Random lengths and gap positions
+    for (int i = 0; i < 12; i++) begin
+      int length = $urandom_range(1514, 17);
+      gap_case($urandom_range(7, 0), length, $urandom_range((length + 7) / 8 - 2, 0),
+               $urandom_range(4, 1), "random", f);
+      cases++;
+      if (f.underrun_beats >= 0) provoked++;
+    end
+
+    // Over-length: a gap before beat N + 1 wins, a later one loses
+    gap_case(5, 1600, 10, 1, "over-length, gap before N + 1", f);
+    gap_case(2, 1600, 195, 1, "over-length, gap after N + 1", f);
+    env.counters_check();
+    $display("PORT_GAP %0d of %0d gaps met a ready port", provoked, cases);
+    check(provoked * 2 >= cases, $sformatf(
+          "only %0d of %0d gaps met a ready port", provoked, cases));
+    env.scoreboard.keep_packets = 0;
+  endtask
+
+  // CLASS_EXPRESS CHANGE
+  // A class 6 frame first valid at each offset around a write whose setup
+  // phase is in cycle s. The frame must go whole to one client.
+  task automatic switch_case(bit [7:0] from_map, bit [7:0] to_map, int offset, int length,
+                             ref int clients[2]);
+    jmm_frame f;
+    longint s;
+    set_class_express(from_map);
+    env.cycles(20);
+    s = jmm_now() + 20;
+    f = env.make_frame(6, length, s + 1 + offset);
+    env.send(f);
+    wait_until(s - 1, "class map write");
+    set_class_express(to_map);
+    check(env.rx_env.apb.access_cycle == s + 1, $sformatf(
+          "CLASS_EXPRESS write set up in cycle %0d, planned %0d", env.rx_env.apb.access_cycle - 1,
+          s));
+    env.drain(20000, $sformatf("class 6 frame at offset %0d of a write %02h to %02h", offset,
+                               from_map, to_map));
+    check(f.head_cycle == s + 1 + offset, $sformatf(
+          "class 6 frame first valid in cycle %0d, planned %0d", f.head_cycle, s + 1 + offset));
+    if (f.wire_start_cycle >= 0) clients[f.express]++;
+    $display("CLASS_SWITCH %02h to %02h first valid s%+0d accepted s%+0d: %s client", from_map,
+             to_map, offset + 1, f.accept_cycle - s, f.express ? "express" : "preemptable");
+  endtask
+
+  task class_express_switch();
+    bit [7:0] maps[4] = '{8'hBF, 8'hFF, 8'h3F, 8'hCF};
+    int clients[2];
+    bit stop = 0;
+    int writes = 0;
+    longint clock;
+    env.configure(8'hBF, 1);
+    env.counters_mark();
+
+    // Each offset in both directions
+    for (int direction = 0; direction < 2; direction++) begin
+      clients = '{0, 0};
+      for (int offset = -12; offset <= 12; offset++)
+        switch_case(direction ? 8'hFF : 8'hBF, direction ? 8'hBF : 8'hFF, offset,
+                    $urandom_range(300, 55), clients);
+      check(clients[0] > 0 && clients[1] > 0, $sformatf(
+            "direction %0d: %0d express and %0d preemptable frames, both clients expected",
+            direction, clients[1], clients[0]));
+    end
+    env.counters_check();
+
+    // Random traffic on the upper classes while the map changes. Which
+    // frames wait is unclear around a change, so the start order and cut
+    // timing checks are off here.
+    env.cfg.hold_possible = 1;
+    env.counters_mark();
+    clock = jmm_now() + 10;
+    for (int i = 0; i < 160; i++) begin
+      jmm_frame f = env.make_frame($urandom_range(7, 4), $urandom_range(300, 55));
+      clock += $urandom_range(3, 0) == 0 ? $urandom_range(60, 0) : 0;
+      f.arrival_cycle = clock;
+      env.send(f);
+    end
+    fork
+      begin
+        while (!stop) begin
+          env.cycles($urandom_range(40, 6));
+          if (!stop) begin
+            set_class_express(maps[$urandom_range(3, 0)]);
+            writes++;
+          end
+        end
+      end
+    join_none
+    while (env.bridge.pending() > 0) env.cycles(1);
+    stop = 1;
+    env.cycles(60);
+    env.drain(40000, "random traffic with class map changes");
+    set_class_express(8'hBF);
+    env.cycles(4);
+    env.counters_check();
+    $display("CLASS_SWITCH random traffic: %0d map writes", writes);
+    check(writes >= 20, $sformatf("only %0d map writes during random traffic", writes));
+    env.cfg.hold_possible = 0;
+  endtask
+
+  // MAX_FRAME_LEN AT THE FIRST BEAT
+  // A 1200-octet class 1 frame, with or without a class 7 frame presented
+  // one cycle later so that its header waits. The write completes k cycles
+  // after the cycle of the first beat, and the value in force in that cycle
+  // judges the frame.
+  task automatic first_beat_case(int from_value, int to_value, bit behind, int lead, int k,
+                                 ref bit seen[int]);
+    jmm_frame f;
+    longint t;
+    longint complete;
+    int judged;
+    string what;
+    set_max_frame(from_value);
+    env.cycles(20);
+    t = jmm_now() + 20;
+    f = env.make_frame(1, 1200, t);
+    env.send(f);
+    if (behind) env.send(env.make_frame(7, $urandom_range(400, 200), t + 1));
+    wait_until(t + lead + k - write_latency, "MAX_FRAME_LEN write");
+    set_max_frame(to_value);
+    complete = env.rx_env.apb.complete_cycle;
+    env.drain(20000, "class 1 frame around a MAX_FRAME_LEN write");
+    seen[int'(complete-f.accept_cycle)] = 1;
+    judged = complete + 1 <= f.accept_cycle ? to_value : from_value;
+    what = $sformatf(
+        "MAX_FRAME_LEN %0d to %0d completing %0d cycles after the first beat%s",
+        from_value,
+        to_value,
+        complete - f.accept_cycle,
+        behind ? ", header behind an express frame" : ""
+    );
+    if (1200 + WIRE_CRC_OCTETS > judged)
+      expect_error_end(f, 8 * ((judged - WIRE_CRC_OCTETS) / 8), what);
+    else expect_whole(f, what);
+  endtask
+
+  task max_frame_len_first_beat();
+    int lead[2];
+    env.scoreboard.keep_packets = 1;
+    env.configure(8'h80, 0);
+    measure_write_latency();
+
+    // Cycles from the head to the first beat, alone and with the class 7 frame
+    for (int behind = 0; behind < 2; behind++) begin
+      jmm_frame f = env.make_frame(1, 1200, jmm_now() + 10);
+      env.send(f);
+      if (behind) env.send(env.make_frame(7, 300, jmm_now() + 11));
+      env.drain();
+      lead[behind] = int'(f.accept_cycle - f.head_cycle);
+    end
+
+    env.counters_mark();
+    for (int direction = 0; direction < 2; direction++) begin
+      for (int behind = 0; behind < 2; behind++) begin
+        bit seen[int];
+        for (int k = -3; k <= 3; k++)
+          first_beat_case(direction ? 1000 : 1518, direction ? 1518 : 1000, behind, lead[behind], k,
+                          seen);
+        for (int k = -3; k <= 3; k++)
+          check(seen.exists(k), $sformatf(
+                "direction %0d%s: no write completed %0d cycles after the first beat", direction,
+                behind ? " behind" : "", k));
+      end
+    end
+    set_max_frame(JMM_MAX_FRAME_LEN_RESET);
+    env.cycles(4);
+    env.counters_check();
+    env.scoreboard.keep_packets = 0;
+  endtask
+
+  // EXPRESS WAIT BEHIND SMD-E FRAMES
+  // Preemption inactive. A class 0 frame, a long class 3 frame 10 cycles
+  // later and a short express frame that arrives while the class 3 frame is
+  // on the wire. The express frame follows it with the gap rule alone.
+  task express_wait_two_smd_e();
+    int first_lengths[3] = '{287, 200, 420};
+    int delays[6] = '{165, 120, 140, 150, 180, 200};
+    env.scoreboard.keep_packets = 1;
+    env.configure(8'hC0, 0);
+    env.counters_mark();
+    foreach (first_lengths[i]) begin
+      foreach (delays[j]) begin
+        longint t = jmm_now() + 10;
+        jmm_frame first = env.make_frame(0, first_lengths[i], t);
+        jmm_frame second = env.make_frame(3, 1309, t + 10);
+        jmm_frame express = env.make_frame(7, 66, t + delays[j]);
+        jmm_mpacket p;
+        env.send(first);
+        env.send(second);
+        env.send(express);
+        env.drain(20000, "two SMD-E frames and an express frame");
+        check(first.wire_start_cycle < second.wire_start_cycle &&
+                second.wire_start_cycle < express.wire_start_cycle, $sformatf(
+              "wire order: class 0 at %0d, class 3 at %0d, class 7 at %0d",
+              first.wire_start_cycle,
+              second.wire_start_cycle,
+              express.wire_start_cycle
+              ));
+        p = packet_of(express);
+        if (p != null && express.head_cycle + 12 < second.end_cycle)
+          check(p.gap_before <= 15, $sformatf(
+                "express frame waiting since %0d started %0d octets after the class 3 frame",
+                express.head_cycle, p.gap_before));
+      end
+    end
+    env.counters_check();
+    env.scoreboard.keep_packets = 0;
+  endtask
+
+  // EXPRESS WAIT AFTER AN ABORTED EXPRESS FRAME
+  // A 1500-octet express frame with an underrun gap, and a second express
+  // frame that waits while the first is drained. Its wait counts from the
+  // cycle after the first frame's tlast beat.
+  task express_wait_after_abort();
+    int gap_beats[4] = '{0, 1, 2, 4};
+    int delays[3] = '{30, 10, 60};
+    env.scoreboard.keep_packets = 1;
+    env.configure(8'hF0, 1);
+    env.cfg.check_wait_bound = 1;
+    env.counters_mark();
+    foreach (gap_beats[i]) begin
+      foreach (delays[j]) begin
+        for (int same = 0; same < 2; same++) begin
+          longint t = jmm_now() + 10;
+          jmm_frame first = env.make_frame(6, 1500, t);
+          jmm_frame second = env.make_frame(same ? 6 : 5, $urandom_range(300, 60), t + delays[j]);
+          longint from_cycle;
+          first.gap_after_beat = gap_beats[i];
+          first.gap_cycles = 1;
+          env.send(first);
+          env.send(second);
+          env.drain(20000, "express frame after an aborted one");
+          if (first.underrun_beats >= 0)
+            expect_error_end(first, 8 * first.underrun_beats, "aborted express frame");
+          else env.fail($sformatf("gap after beat %0d not seen by a ready port", gap_beats[i] + 1));
+          expect_whole(second, "express frame after an aborted one");
+          from_cycle = second.head_cycle > first.last_cycle + 1 ? second.head_cycle :
+              first.last_cycle + 1;
+          $display("EXPRESS_AFTER_ABORT gap after beat %0d, second frame %0d cycles later%s: wait %0d",
+                   gap_beats[i] + 1, delays[j], same ? " on the same class" : "",
+                   second.wire_start_cycle - from_cycle);
+        end
+      end
+    end
+    env.counters_check();
+    check(env.scoreboard.wait_checker.violations == 0, "express wait over the bound");
+    env.cfg.check_wait_bound = 0;
+    env.scoreboard.keep_packets = 0;
+  endtask
+
+  // RECEIVE OVER-LENGTH AROUND A MAX_FRAME_LEN WRITE
+  // An 800-octet frame (796 data octets and FCS) with MAX_FRAME_LEN 700,
+  // and a write of 1518 completing d cycles after the cycle of the frame's
+  // /T/ word on xgmii_rxd. The value of the third cycle after that word
+  // judges the frame. The /T/ word is 51 words after the /S/ of the final
+  // mPacket of 396 octets, and 101 words after the /S/ of an express frame,
+  // in either start lane.
+  task automatic rx_case(bit express, int d, ref int good_seen, ref int bad_seen);
+    jmm_partner partner = env.rx_env.partner;
+    jmm_model_rx model = env.rx_env.model_rx;
+    bit [11:0] frames_addr = express ? JMM_REG_CNT_RX_EXP_FRAMES : JMM_REG_CNT_RX_PRE_FRAMES;
+    bit [11:0] errors_addr = express ? JMM_REG_CNT_RX_EXP_ERRORS : JMM_REG_CNT_RX_PRE_ERRORS;
+    bit [31:0] frames_before, errors_before, frames_after, errors_after;
+    int starts = 0;
+    longint start_word = -1;
+    longint end_word = -1;
+    longint planned;
+    longint term_seen = -1;
+    bit good;
+    bit [31:0] value;
+
+    env.reg_write(JMM_REG_MAX_FRAME_LEN, 700);
+    model.max_frame_written(700, env.rx_env.apb.complete_cycle);
+    env.cycles(20);
+    counter_read(frames_addr, frames_before);
+    counter_read(errors_addr, errors_before);
+
+    if (express) void'(env.rx_env.send_express(796));
+    else begin
+      jmm_link_packet frags[$];
+      int cuts[$] = '{400};
+      env.rx_env.build_preemptable(796, cuts, frags);
+      foreach (frags[i]) partner.send(frags[i]);
+    end
+
+    // /S/ of the final mPacket, read at the edge that ends its cycle
+    for (int waited = 0; waited < 2000 && start_word < 0; waited++) begin
+      env.cycles(1);
+      if ((partner.xrx.c[0] && partner.xrx.d[7:0] == WIRE_START) ||
+          (partner.xrx.c[4] && partner.xrx.d[39:32] == WIRE_START)) begin
+        starts++;
+        if (starts == (express ? 1 : 2)) start_word = jmm_now();
+      end
+    end
+    if (start_word < 0) begin
+      env.fail("receive frame not seen on xgmii_rxd");
+      return;
+    end
+    end_word = start_word + (express ? 101 : 51);
+    planned = end_word + d;
+
+    fork
+      begin
+        for (int waited = 0; waited < 200 && term_seen < 0; waited++) begin
+          env.cycles(1);
+          for (int lane = 0; lane < 8; lane++)
+          if (partner.xrx.c[lane] && partner.xrx.d[8*lane+:8] == WIRE_TERM && term_seen < 0)
+            term_seen = jmm_now();
+        end
+      end
+    join_none
+
+    // The model needs the change before it sees the /T/ word
+    model.max_frame_written(1518, planned);
+    wait_until(planned - write_latency, "receive MAX_FRAME_LEN write");
+    env.reg_write(JMM_REG_MAX_FRAME_LEN, 1518);
+    check(env.rx_env.apb.complete_cycle == planned, $sformatf(
+          "MAX_FRAME_LEN write completed in cycle %0d, planned %0d", env.rx_env.apb.complete_cycle,
+          planned));
+    partner.wait_idle(40);
+    env.cycles(40);
+    check(term_seen == end_word, $sformatf(
+          "/T/ word on xgmii_rxd in cycle %0d, %0d expected", term_seen, end_word));
+
+    good = planned + 1 <= end_word + jmm_model_rx::max_frame_delay;
+    counter_read(frames_addr, frames_after);
+    counter_read(errors_addr, errors_after);
+    check(frames_after - frames_before == good && errors_after - errors_before == !good, $sformatf(
+          "%s frame with the write %0d cycles after its /T/ word: %0d good and %0d bad counted, %s expected",
+          express ? "express" : "preemptable",
+          d,
+          frames_after - frames_before,
+          errors_after - errors_before,
+          good ? "good" : "bad"
+          ));
+    if (good) good_seen++;
+    else bad_seen++;
+    $display("RX_MAX_FRAME_LEN %s write %0d cycles after the /T/ word: %s", express ? "express" :
+             "preemptable", d, good ? "good" : "over-length");
+  endtask
+
+  task rx_max_frame_len_write();
+    int good_seen = 0;
+    int bad_seen = 0;
+    env.configure(8'hF0, 1);
+    env.use_partner(1);
+    measure_write_latency();
+    for (int express = 0; express < 2; express++)
+      for (int d = -2; d <= 4; d++) rx_case(express, d, good_seen, bad_seen);
+    env.reg_write(JMM_REG_MAX_FRAME_LEN, JMM_MAX_FRAME_LEN_RESET);
+    env.rx_env.model_rx.max_frame_written(JMM_MAX_FRAME_LEN_RESET,
+                                          env.rx_env.apb.complete_cycle);
+    check(good_seen > 0 && bad_seen > 0, $sformatf(
+          "%0d good and %0d over-length outcomes, both expected", good_seen, bad_seen));
+    check(env.rx_env.failures == 0, $sformatf(
+          "receive streams differ from the model: %s", env.rx_env.reason));
+  endtask
+endclass
