@@ -305,7 +305,7 @@ class jmm_egress_tests;
     env.cfg.hold_possible = 1;
     env.counters_mark();
     clock = jmm_now() + 10;
-    for (int i = 0; i < 160; i++) begin
+    for (int i = 0; i < 400; i++) begin
       jmm_frame f = env.make_frame($urandom_range(7, 4), $urandom_range(300, 55));
       clock += $urandom_range(3, 0) == 0 ? $urandom_range(60, 0) : 0;
       f.arrival_cycle = clock;
@@ -329,7 +329,8 @@ class jmm_egress_tests;
     set_class_express(8'hBF);
     env.cycles(4);
     env.counters_check();
-    $display("CLASS_SWITCH random traffic: %0d map writes", writes);
+    $display("CLASS_SWITCH random traffic: %0d map writes, %0d frames in all left to either client",
+             writes, env.model.either_frames);
     check(writes >= 20, $sformatf("only %0d map writes during random traffic", writes));
     env.cfg.hold_possible = 0;
   endtask

@@ -203,6 +203,7 @@ class jmm_model_tx;
   int margin_before = 40;  // cycles around a link change where a drop
   int margin_after = 40;  // and a send are both allowed
   jmm_frame heads[$];  // express-client frames presented, for the cut timing
+  int either_frames;  // frames left to either client by a CLASS_EXPRESS change
 
   function new(jmm_tx_cfg cfg);
     this.cfg = cfg;
@@ -282,7 +283,10 @@ class jmm_model_tx;
     jmm_expect e = predict(f);
     e.queued_cycle = jmm_now();
     expected[e.express_client].push_back(e);
-    if (e.client_either) expected[!e.express_client].push_back(e);
+    if (e.client_either) begin
+      expected[!e.express_client].push_back(e);
+      either_frames++;
+    end
   endfunction
 
   // The client selects from the classes eligible two cycles before it takes
