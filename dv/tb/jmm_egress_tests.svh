@@ -71,6 +71,10 @@ class jmm_egress_tests;
             ));
   endfunction
 
+  static function string signed_text(longint value);
+    return value < 0 ? $sformatf("%0d", value) : $sformatf("+%0d", value);
+  endfunction
+
   task counter_read(bit [11:0] addr, output bit [31:0] value);
     env.reg_read(addr, value);
   endtask
@@ -274,8 +278,9 @@ class jmm_egress_tests;
     check(f.head_cycle == s + 1 + offset, $sformatf(
           "class 6 frame first valid in cycle %0d, planned %0d", f.head_cycle, s + 1 + offset));
     if (f.wire_start_cycle >= 0) clients[f.express]++;
-    $display("CLASS_SWITCH %02h to %02h first valid s%+0d accepted s%+0d: %s client", from_map,
-             to_map, offset + 1, f.accept_cycle - s, f.express ? "express" : "preemptable");
+    $display("CLASS_SWITCH %02h to %02h first valid s%s accepted s%s: %s client", from_map, to_map,
+             signed_text(offset + 1), signed_text(f.accept_cycle - s),
+             f.express ? "express" : "preemptable");
   endtask
 
   task class_express_switch();
