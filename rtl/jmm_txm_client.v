@@ -144,7 +144,7 @@ module jmm_txm_client (
   assign drop_head  = head_valid && link_down && !frame_start;
   assign beat_pop   = drain_q || drop_head || (word_pull && client_word);
 
-  // EXPECTED KEEP OF THE LAST CLIENT WORD
+  // EXPECTED KEEP OF THE CLIENT WORD
   wire [JMM_KEEP_W-1:0] keep_mask;
   wire [JMM_DATA_W-1:0] data_mask;
 
@@ -165,7 +165,7 @@ module jmm_txm_client (
   assign word_count = frame_le8_q ? frame_rem_q[3:0] : 4'd8;
   assign word_gap = client_word && beat_valid && beat_gap;
   assign word_bad   = client_word && beat_valid &&
-      ((beat_tlast != data_le8_q) || (data_le8_q && (beat_tkeep != keep_mask)));
+      ((beat_tlast != data_le8_q) || (beat_tkeep != keep_mask));
   assign rem_le16 = frame_le16_q;
   assign rem_cut = rem_cut_q;
 
