@@ -77,10 +77,12 @@ module jmm_tas #(
 
   wire exp_sel_valid;
   wire [JMM_CLASS_W-1:0] exp_sel_class;
+  wire [7:0] exp_reserved;
   wire [7:0] exp_eg_tready;
   wire exp_first_waiting;
   wire pre_sel_valid;
   wire [JMM_CLASS_W-1:0] pre_sel_class;
+  wire [7:0] pre_reserved;
   wire [7:0] pre_eg_tready;
   // verilator lint_off UNUSEDSIGNAL
   // Only an express first beat counts as waiting for the merge.
@@ -250,12 +252,16 @@ module jmm_tas #(
   endgenerate
 
   // ELIGIBILITY
-  // A class held by one client is kept away from the other even when its mapping changes.
+  // A class held by one client is kept away from the other even when its mapping changes. A
+  // client may take the first beat of its reserved class in this cycle and latch it only in the
+  // next, so the reservation is kept away as well.
   wire [7:0] exp_latched = exp_sel_valid ? (8'd1 << exp_sel_class) : 8'd0;
   wire [7:0] pre_latched = pre_sel_valid ? (8'd1 << pre_sel_class) : 8'd0;
+  wire [7:0] exp_allowed = csr_class_express & ~pre_latched & ~pre_reserved;
+  wire [7:0] pre_allowed = ~csr_class_express & ~exp_latched & ~exp_reserved;
   wire [7:0] ready_heads = head_q & gate_open & frame_fits;
-  wire [7:0] exp_eligible = ready_heads & csr_class_express & ~pre_latched;
-  wire [7:0] pre_eligible = ready_heads & ~csr_class_express & ~exp_latched;
+  wire [7:0] exp_eligible = ready_heads & exp_allowed;
+  wire [7:0] pre_eligible = ready_heads & pre_allowed;
 
   // EXPRESS SELECTOR
   jmm_tas_client u_exp (
@@ -264,6 +270,7 @@ module jmm_tas #(
       .sel_eligible     (exp_eligible),
       .sel_valid        (exp_sel_valid),
       .sel_class        (exp_sel_class),
+      .sel_reserved     (exp_reserved),
       .sel_tready       (exp_eg_tready),
       .sel_first_waiting(exp_first_waiting),
       .eg_tdata         (eg_tdata),
@@ -287,6 +294,7 @@ module jmm_tas #(
       .sel_eligible     (pre_eligible),
       .sel_valid        (pre_sel_valid),
       .sel_class        (pre_sel_class),
+      .sel_reserved     (pre_reserved),
       .sel_tready       (pre_eg_tready),
       .sel_first_waiting(pre_first_waiting),
       .eg_tdata         (eg_tdata),

@@ -7,6 +7,7 @@ module jmm_tas_client (
     input wire [7:0] sel_eligible,  // head seen, gate open and frame fits, registered terms only
     output wire sel_valid,  // a frame is in progress
     output wire [2:0] sel_class,
+    output wire [7:0] sel_reserved,  // class whose first beat may be taken in this cycle
     output wire [7:0] sel_tready,
     output wire sel_first_waiting,
 
@@ -75,6 +76,7 @@ module jmm_tas_client (
 
   wire [JMM_CLASS_W-1:0] port_class = (cur_valid_q || !res_valid_q) ? cur_class_q : res_class_q;
   wire [7:0] port_onehot = 8'd1 << port_class;
+  wire [7:0] res_onehot = 8'd1 << res_class_q;
   wire [7:0] tready = cur_valid_q ? (cont_q ? port_onehot : 8'd0) :
       (take_first ? port_onehot : 8'd0);
   wire take = |(eg_tvalid & tready);
@@ -143,6 +145,7 @@ module jmm_tas_client (
 
   assign sel_valid         = cur_valid_q;
   assign sel_class         = cur_class_q;
+  assign sel_reserved      = (res_valid_q && !cur_valid_q && !took_first_q) ? res_onehot : 8'd0;
   assign sel_tready        = tready;
   assign sel_first_waiting = queue_valid_q[read_q] && !out_mid_q;
 

@@ -18,6 +18,7 @@ module jmm_tas_client_formal (
 
   logic        sel_valid;
   logic [ 2:0] sel_class;
+  logic [ 7:0] sel_reserved;
   logic [ 7:0] sel_tready;
   logic        sel_first_waiting;
   logic [63:0] out_tdata;
