@@ -52,6 +52,7 @@ module jmm_tas #(
     output wire        tas_exp_tvalid,
     output wire        tas_exp_tlast,
     output wire [31:0] tas_exp_tuser,
+    output wire        tas_exp_gap,
     input  wire        txm_exp_tready,
     input  wire        txm_exp_start_ok,
     output wire        tas_exp_pending,
@@ -62,6 +63,7 @@ module jmm_tas #(
     output wire        tas_pre_tvalid,
     output wire        tas_pre_tlast,
     output wire [31:0] tas_pre_tuser,
+    output wire        tas_pre_gap,
     input  wire        txm_pre_tready,
     input  wire        txm_pre_start_ok,
 
@@ -283,6 +285,7 @@ module jmm_tas #(
       .out_tvalid       (tas_exp_tvalid),
       .out_tlast        (tas_exp_tlast),
       .out_tuser        (tas_exp_tuser),
+      .out_gap          (tas_exp_gap),
       .out_tready       (txm_exp_tready),
       .out_start_ok     (txm_exp_start_ok)
   );
@@ -307,6 +310,7 @@ module jmm_tas #(
       .out_tvalid       (tas_pre_tvalid),
       .out_tlast        (tas_pre_tlast),
       .out_tuser        (tas_pre_tuser),
+      .out_gap          (tas_pre_gap),
       .out_tready       (txm_pre_tready),
       .out_start_ok     (txm_pre_start_ok)
   );

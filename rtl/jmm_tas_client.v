@@ -24,6 +24,7 @@ module jmm_tas_client (
     output wire        out_tvalid,
     output wire        out_tlast,
     output wire [31:0] out_tuser,
+    output wire        out_gap,  // underrun gap at the class port before this beat
     input  wire        out_tready,
     input  wire        out_start_ok
 );
@@ -33,7 +34,7 @@ module jmm_tas_client (
   `include "jmm_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer BEAT_W = JMM_DATA_W + JMM_KEEP_W + 1 + JMM_EG_TUSER_W;
+  localparam integer BEAT_W = JMM_DATA_W + JMM_KEEP_W + 1 + JMM_EG_TUSER_W + 1;
   localparam integer DEPTH = 4;
 
   reg cur_valid_q;  // first beat taken, tlast not yet
@@ -42,6 +43,7 @@ module jmm_tas_client (
   reg [JMM_CLASS_W-1:0] res_class_q;
   reg cont_q;  // ready for the next beat of the current frame
   reg took_first_q;
+  reg port_gap_q;  // gap at the class port since the last beat taken
 
   reg [BEAT_W-1:0] queue_q[0:DEPTH-1];
   reg [DEPTH-1:0] queue_valid_q;
@@ -88,6 +90,10 @@ module jmm_tas_client (
   wire [2:0] count_bound = count_q + {2'b00, taking} - {2'b00, pop};
   wire frame_next = (cur_valid_q || take_first) && !take_last;
 
+  // A gap is a ready cycle without a beat inside the frame. The queue may hide it from the merge,
+  // so it is marked on the next beat taken.
+  wire port_gap = cur_valid_q && cont_q && !take;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid_q  <= 1'b0;
@@ -96,9 +102,11 @@ module jmm_tas_client (
       res_class_q  <= {JMM_CLASS_W{1'b0}};
       cont_q       <= 1'b0;
       took_first_q <= 1'b0;
+      port_gap_q   <= 1'b0;
     end else begin
       cur_valid_q  <= frame_next;
       took_first_q <= take_first;
+      port_gap_q   <= port_gap || (port_gap_q && !take);
       if (take_first) cur_class_q <= res_class_q;
       cont_q      <= frame_next && count_bound <= 3'd3;
       res_valid_q <= best_valid;
@@ -108,6 +116,7 @@ module jmm_tas_client (
 
   // OUTPUT QUEUE
   wire [BEAT_W-1:0] port_beat = {
+    port_gap_q,
     eg_tuser[port_class*JMM_EG_TUSER_W+:JMM_EG_TUSER_W],
     eg_tlast[port_class],
     eg_tkeep[port_class*JMM_KEEP_W+:JMM_KEEP_W],
@@ -152,7 +161,8 @@ module jmm_tas_client (
   assign out_tdata         = out_beat[JMM_DATA_W-1:0];
   assign out_tkeep         = out_beat[JMM_DATA_W+:JMM_KEEP_W];
   assign out_tlast         = out_beat[JMM_DATA_W+JMM_KEEP_W];
-  assign out_tuser         = out_beat[BEAT_W-1-:JMM_EG_TUSER_W];
+  assign out_tuser         = out_beat[BEAT_W-2-:JMM_EG_TUSER_W];
+  assign out_gap           = out_beat[BEAT_W-1];
   assign out_tvalid        = queue_valid_q[read_q];
 
 endmodule

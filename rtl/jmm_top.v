@@ -70,12 +70,14 @@ module jmm_top #(
   wire                     tas_exp_tvalid;
   wire                     tas_exp_tlast;
   wire [31:0]              tas_exp_tuser;
+  wire                     tas_exp_gap;
   wire                     tas_exp_pending;
   wire [63:0]              tas_pre_tdata;
   wire [7:0]               tas_pre_tkeep;
   wire                     tas_pre_tvalid;
   wire                     tas_pre_tlast;
   wire [31:0]              tas_pre_tuser;
+  wire                     tas_pre_gap;
   wire                     tas_hold;
   wire                     txm_exp_tready;
   wire                     txm_exp_start_ok;
@@ -234,6 +236,7 @@ module jmm_top #(
       .tas_exp_tvalid    (tas_exp_tvalid),
       .tas_exp_tlast     (tas_exp_tlast),
       .tas_exp_tuser     (tas_exp_tuser),
+      .tas_exp_gap       (tas_exp_gap),
       .txm_exp_tready    (txm_exp_tready),
       .txm_exp_start_ok  (txm_exp_start_ok),
       .tas_exp_pending   (tas_exp_pending),
@@ -242,6 +245,7 @@ module jmm_top #(
       .tas_pre_tvalid    (tas_pre_tvalid),
       .tas_pre_tlast     (tas_pre_tlast),
       .tas_pre_tuser     (tas_pre_tuser),
+      .tas_pre_gap       (tas_pre_gap),
       .txm_pre_tready    (txm_pre_tready),
       .txm_pre_start_ok  (txm_pre_start_ok),
       .tas_hold          (tas_hold)
@@ -256,6 +260,7 @@ module jmm_top #(
       .tas_exp_tvalid     (tas_exp_tvalid),
       .tas_exp_tlast      (tas_exp_tlast),
       .tas_exp_tuser      (tas_exp_tuser),
+      .tas_exp_gap        (tas_exp_gap),
       .txm_exp_tready     (txm_exp_tready),
       .txm_exp_start_ok   (txm_exp_start_ok),
       .tas_exp_pending    (tas_exp_pending),
@@ -264,6 +269,7 @@ module jmm_top #(
       .tas_pre_tvalid     (tas_pre_tvalid),
       .tas_pre_tlast      (tas_pre_tlast),
       .tas_pre_tuser      (tas_pre_tuser),
+      .tas_pre_gap        (tas_pre_gap),
       .txm_pre_tready     (txm_pre_tready),
       .txm_pre_start_ok   (txm_pre_start_ok),
       .tas_hold           (tas_hold),

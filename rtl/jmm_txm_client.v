@@ -9,6 +9,7 @@ module jmm_txm_client (
     input  wire        tas_tvalid,
     input  wire        tas_tlast,
     input  wire [31:0] tas_tuser,
+    input  wire        tas_gap,  // gap at the class port before this beat
     output wire        txm_tready,
     input  wire        accept_enable,
 
@@ -58,9 +59,9 @@ module jmm_txm_client (
   localparam [JMM_LEN_W-1:0] NEXT_CUT_OCTETS = CUT_OCTETS + WORD_OCTETS;
 
   // INPUT SIDE
-  // A cycle with ready and no valid inside a frame is an underrun. The beat
-  // accepted after it carries a mark, so every beat taken before the gap is
-  // still sent.
+  // A cycle with ready and no valid inside a frame is an underrun, here or at
+  // the class port. The beat accepted after it carries a mark, so every beat
+  // taken before the gap is still sent.
   reg  in_frame_q;  // beats of a frame accepted, tlast not yet
   reg  gap_seen_q;
   reg  pending_q;  // first beat taken, frame neither started nor dropped
@@ -109,7 +110,7 @@ module jmm_txm_client (
   ) u_skid (
       .clk           (clk),
       .rst_n         (rst_n),
-      .in_data       ({gap_seen_q, tas_tuser, tas_tlast, tas_tkeep, tas_tdata}),
+      .in_data       ({gap_seen_q || tas_gap, tas_tuser, tas_tlast, tas_tkeep, tas_tdata}),
       .in_valid      (tas_tvalid && accept_enable),
       .skid_in_ready (skid_ready),
       .skid_out_data (beat_data),

@@ -14,7 +14,7 @@ module jmm_tas_client_formal (
     input logic         watch          // picks the beat that is followed
 );
 
-  localparam integer BEAT_W = 64 + 8 + 1 + 32;
+  localparam integer BEAT_W = 1 + 64 + 8 + 1 + 32;
 
   logic        sel_valid;
   logic [ 2:0] sel_class;
@@ -26,6 +26,7 @@ module jmm_tas_client_formal (
   logic        out_tvalid;
   logic        out_tlast;
   logic [31:0] out_tuser;
+  logic        out_gap;
 
   // Connected by name, so the harness follows the selector's port list.
   jmm_tas_client u_client (.*);
@@ -36,21 +37,46 @@ module jmm_tas_client_formal (
   always @(*) if (!started) assume (!rst_n);
 
   // BEAT TAKEN AT THE CLASS PORTS AND BEAT LEAVING
+  // A ready cycle without a beat inside a frame is a gap, marked on the next beat taken. The gap
+  // is defined only while every first beat made ready is valid, as the bridge guarantees, so
+  // lawful drops for good at the first ready first beat that is not valid.
   logic [BEAT_W-1:0] taken_beat;
   logic [       3:0] taken_classes;
+  logic              taken_last;
+  logic              in_frame;
+  logic              gap_pending;
+  logic              lawful;
+  wire               ready_idle = (sel_tready & ~eg_tvalid) != 8'd0;
   always @(*) begin
     taken_beat = '0;
     taken_classes = 4'd0;
+    taken_last = 1'b0;
     for (int k = 0; k < 8; k++) begin
       if (eg_tvalid[k] && sel_tready[k]) begin
-        taken_beat = {eg_tuser[32*k+:32], eg_tlast[k], eg_tkeep[8*k+:8], eg_tdata[64*k+:64]};
+        taken_beat = {
+          gap_pending, eg_tuser[32*k+:32], eg_tlast[k], eg_tkeep[8*k+:8], eg_tdata[64*k+:64]
+        };
         taken_classes = taken_classes + 4'd1;
+        taken_last = eg_tlast[k];
       end
     end
   end
   wire taken = taken_classes != 4'd0;
   wire left = out_tvalid && out_tready;
-  wire [BEAT_W-1:0] out_beat = {out_tuser, out_tlast, out_tkeep, out_tdata};
+  wire [BEAT_W-1:0] out_beat = {out_gap, out_tuser, out_tlast, out_tkeep, out_tdata};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame    <= 1'b0;
+      gap_pending <= 1'b0;
+      lawful      <= 1'b1;
+    end else begin
+      if (taken) in_frame <= !taken_last;
+      if (taken) gap_pending <= 1'b0;
+      else if (in_frame && ready_idle) gap_pending <= 1'b1;
+      if (!in_frame && ready_idle) lawful <= 1'b0;
+    end
+  end
 
   // REFERENCE COUNT AND FOLLOWED BEAT
   logic [2:0] held;
@@ -90,7 +116,10 @@ module jmm_tas_client_formal (
       p_one_class : assert (taken_classes <= 4'd1);
       p_no_overflow : assert (held <= 3'd4 && (held != 3'd4 || !taken || left));
       p_valid : assert (out_tvalid == (held != 3'd0));
-      p_order : assert (!followed || ahead != 3'd0 || out_beat == followed_beat);
+      p_order :
+      assert (!followed || ahead != 3'd0 ||
+          out_beat[BEAT_W-2:0] == followed_beat[BEAT_W-2:0]);
+      p_gap : assert (!lawful || !followed || ahead != 3'd0 || out_beat == followed_beat);
 
       // Helper invariants on the pointers, so that induction closes
       h_count : assert (u_client.count_q == held && ahead < 3'd4 && !(followed && gone));
@@ -102,7 +131,14 @@ module jmm_tas_client_formal (
           u_client.queue_valid_q[u_client.read_q + 2'd1] == (held > 3'd1) &&
           u_client.queue_valid_q[u_client.read_q + 2'd2] == (held > 3'd2) &&
           u_client.queue_valid_q[u_client.read_q + 2'd3] == (held > 3'd3));
-      h_entry : assert (!followed || u_client.queue_q[u_client.read_q+ahead[1:0]] == followed_beat);
+      h_entry :
+      assert (!followed || u_client.queue_q[u_client.read_q+ahead[1:0]][BEAT_W-2:0] ==
+          followed_beat[BEAT_W-2:0]);
+      h_entry_gap :
+      assert (!lawful || !followed ||
+          u_client.queue_q[u_client.read_q+ahead[1:0]] == followed_beat);
+      h_frame : assert (!lawful || in_frame == u_client.cur_valid_q);
+      h_gap : assert (!lawful || gap_pending == u_client.port_gap_q);
     end
   end
 
