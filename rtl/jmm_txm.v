@@ -85,12 +85,12 @@ module jmm_txm (
   // CLIENT READERS
   wire        link_down;
   wire        frame_over;
-  wire [13:0] limit_len;
 
   wire        exp_head_valid;
   wire [13:0] exp_head_len;
   wire        exp_head_tsreq;
   wire [15:0] exp_head_tag;
+  wire [13:0] exp_limit_len;
   wire        exp_frame_start;
   wire        exp_word_pull;
   wire        exp_frame_abort;
@@ -108,6 +108,7 @@ module jmm_txm (
 
   wire        pre_head_valid;
   wire [13:0] pre_head_len;
+  wire [13:0] pre_limit_len;
   wire        pre_frame_start;
   wire        pre_word_pull;
   wire        pre_frame_abort;
@@ -145,7 +146,7 @@ module jmm_txm (
       .head_tag     (exp_head_tag),
       .frame_start  (exp_frame_start),
       .frame_over   (frame_over),
-      .limit_len    (limit_len),
+      .limit_len    (exp_limit_len),
       .word_pull    (exp_word_pull),
       .frame_abort  (exp_frame_abort),
       .frame_drop   (1'b0),
@@ -181,7 +182,7 @@ module jmm_txm (
       .head_tag     (),
       .frame_start  (pre_frame_start),
       .frame_over   (frame_over),
-      .limit_len    (limit_len),
+      .limit_len    (pre_limit_len),
       .word_pull    (pre_word_pull),
       .frame_abort  (pre_frame_abort),
       .frame_drop   (pre_frame_drop),
@@ -247,7 +248,7 @@ module jmm_txm (
       .exp_first_offer  (exp_first_offer),
       .exp_frame_start  (exp_frame_start),
       .frame_over       (frame_over),
-      .limit_len        (limit_len),
+      .exp_limit_len    (exp_limit_len),
       .exp_word_pull    (exp_word_pull),
       .exp_frame_abort  (exp_frame_abort),
       .pre_head_valid   (pre_head_valid),
@@ -264,6 +265,7 @@ module jmm_txm (
       .pre_frame_waiting(pre_frame_waiting),
       .pre_first_offer  (pre_first_offer),
       .pre_frame_start  (pre_frame_start),
+      .pre_limit_len    (pre_limit_len),
       .pre_word_pull    (pre_word_pull),
       .pre_frame_abort  (pre_frame_abort),
       .pre_frame_drop   (pre_frame_drop),

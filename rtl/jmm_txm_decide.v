@@ -20,7 +20,7 @@ module jmm_txm_decide (
     input  wire        exp_first_offer,
     output wire        exp_frame_start,
     output wire        frame_over,
-    output wire [13:0] limit_len,
+    output wire [13:0] exp_limit_len,
     output wire        exp_word_pull,
     output wire        exp_frame_abort,
 
@@ -39,6 +39,7 @@ module jmm_txm_decide (
     input  wire        pre_frame_waiting,
     input  wire        pre_first_offer,
     output wire        pre_frame_start,
+    output wire [13:0] pre_limit_len,
     output wire        pre_word_pull,
     output wire        pre_frame_abort,
     output wire        pre_frame_drop,
@@ -136,25 +137,47 @@ module jmm_txm_decide (
   endfunction
 
   // LINK STATE AND LENGTH LIMIT
+  // A frame is judged with MAX_FRAME_LEN of the cycle in which its first beat
+  // was taken at the class port. The merge is told of that beat only when it
+  // arrives here in the next cycle, so each client's limit follows the
+  // register one cycle late and is frozen from then until the head is placed.
+  // A beat offered in the first cycle after reset was taken in reset, so the
+  // limits load in that cycle whatever is waiting.
   reg                  link_down_q;
-  reg  [JMM_LEN_W-1:0] data_limit_q;  // longest data without FCS
-  reg  [JMM_LEN_W-1:0] limit_len_q;  // data sent of an over-length frame
+  reg                  limit_armed_q;
+  reg  [JMM_LEN_W-1:0] exp_data_limit_q;  // longest data without FCS
+  reg  [JMM_LEN_W-1:0] exp_limit_len_q;  // data sent of an over-length frame
+  reg  [JMM_LEN_W-1:0] pre_data_limit_q;
+  reg  [JMM_LEN_W-1:0] pre_limit_len_q;
 
   wire [  JMM_LEN_W:0] limit_diff = {1'b0, csr_max_frame_len} - CRC_OCTETS;
+  wire [JMM_LEN_W-1:0] data_limit = limit_diff[JMM_LEN_W] ? {JMM_LEN_W{1'b0}} :
+      limit_diff[JMM_LEN_W-1:0];
+  wire [JMM_LEN_W-1:0] data_limit_words = {data_limit[JMM_LEN_W-1:3], 3'b000};
 
-  assign link_down = link_down_q;
-  assign limit_len = limit_len_q;
+  assign link_down     = link_down_q;
+  assign exp_limit_len = exp_limit_len_q;
+  assign pre_limit_len = pre_limit_len_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_down_q  <= 1'b1;
-      data_limit_q <= {JMM_LEN_W{1'b0}};
-      limit_len_q  <= {JMM_LEN_W{1'b0}};
+      link_down_q      <= 1'b1;
+      limit_armed_q    <= 1'b0;
+      exp_data_limit_q <= {JMM_LEN_W{1'b0}};
+      exp_limit_len_q  <= {JMM_LEN_W{1'b0}};
+      pre_data_limit_q <= {JMM_LEN_W{1'b0}};
+      pre_limit_len_q  <= {JMM_LEN_W{1'b0}};
     end else begin
-      link_down_q <= rxm_local_fault || rxm_remote_fault;
-      data_limit_q <= limit_diff[JMM_LEN_W] ? {JMM_LEN_W{1'b0}} : limit_diff[JMM_LEN_W-1:0];
-      limit_len_q  <= limit_diff[JMM_LEN_W] ? {JMM_LEN_W{1'b0}} :
-          {limit_diff[JMM_LEN_W-1:3], 3'b000};
+      link_down_q   <= rxm_local_fault || rxm_remote_fault;
+      limit_armed_q <= 1'b1;
+      if (!exp_frame_waiting || !limit_armed_q) begin
+        exp_data_limit_q <= data_limit;
+        exp_limit_len_q  <= data_limit_words;
+      end
+      if (!pre_frame_waiting || !limit_armed_q) begin
+        pre_data_limit_q <= data_limit;
+        pre_limit_len_q  <= data_limit_words;
+      end
     end
   end
 
@@ -213,7 +236,9 @@ module jmm_txm_decide (
   wire start_direct = start_exp && late_q;
 
   wire [13:0] head_len = start_exp ? exp_head_len : pre_head_len;
-  wire head_over = head_len > data_limit_q;
+  wire exp_head_over = exp_head_len > exp_data_limit_q;
+  wire pre_head_over = pre_head_len > pre_data_limit_q;
+  wire head_over = start_exp ? exp_head_over : pre_head_over;
   wire [ 3:0] head_term = (head_len < MIN_DATA) ? CRC_TERM + VERIFY_LAST_COUNT :
       CRC_TERM + {head_len[2:0] == 3'd0, head_len[2:0]};
   wire [3:0] plan_term = start_client ? head_term : start_cont ? pre_term_q :
