@@ -240,6 +240,18 @@ module jmm_tas_chk #(
     (|pre_take) && !pre_in_frame_q |-> (pre_take & ~recent_open) == 8'd0)
   else $error("preemptable frame started from a class whose gate was closed");
 
+  // The client of a frame is the one its class was mapped to when it was selected, the cycle
+  // before its first beat is taken.
+  a_exp_start_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|exp_take) && !exp_in_frame_q |-> (exp_take & ~$past(csr_class_express)) == 8'd0)
+  else $error("express frame started from a class mapped preemptable at selection");
+
+  a_pre_start_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|pre_take) && !pre_in_frame_q |-> (pre_take & $past(csr_class_express)) == 8'd0)
+  else $error("preemptable frame started from a class mapped express at selection");
+
   a_two_classes_ready :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(eg_tready) <= 2)
   else $error("more than two classes ready");
@@ -677,10 +689,11 @@ module jmm_tas_client_chk (
     input logic         out_tvalid,
     input logic         out_tlast,
     input logic [ 31:0] out_tuser,
+    input logic         out_gap,
     input logic         out_tready
 );
 
-  localparam int BEAT_W = 64 + 8 + 1 + 32;
+  localparam int BEAT_W = 1 + 64 + 8 + 1 + 32;
   localparam int DEPTH = 4;
 
   logic [BEAT_W-1:0] beats       [$];
@@ -689,13 +702,24 @@ module jmm_tas_client_chk (
   int                model_held;
   logic [BEAT_W-1:0] model_head;
 
+  // A ready cycle without a beat after the first beat of a frame is a gap, and
+  // the next beat taken carries it.
+  logic              port_in_frame_q;
+  logic              port_gap_q;
+  logic              taken_last;
+  wire               port_gap = port_in_frame_q && (sel_tready & ~eg_tvalid) != 8'd0;
+
   always_comb begin
     taken_count = 0;
     taken_beat  = '0;
+    taken_last  = 1'b0;
     for (int k = 0; k < 8; k++) begin
       if (eg_tvalid[k] && sel_tready[k]) begin
         taken_count++;
-        taken_beat = {eg_tuser[32*k+:32], eg_tlast[k], eg_tkeep[8*k+:8], eg_tdata[64*k+:64]};
+        taken_last = eg_tlast[k];
+        taken_beat = {
+          port_gap_q, eg_tuser[32*k+:32], eg_tlast[k], eg_tkeep[8*k+:8], eg_tdata[64*k+:64]
+        };
       end
     end
   end
@@ -703,13 +727,18 @@ module jmm_tas_client_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beats.delete();
-      model_held <= 0;
-      model_head <= '0;
+      model_held      <= 0;
+      model_head      <= '0;
+      port_in_frame_q <= 1'b0;
+      port_gap_q      <= 1'b0;
     end else begin
       if (out_tvalid && out_tready && beats.size() != 0) void'(beats.pop_front());
       if (taken_count != 0) beats.push_back(taken_beat);
       model_held <= beats.size();
       model_head <= beats.size() != 0 ? beats[0] : '0;
+      if (taken_count != 0) port_in_frame_q <= !taken_last;
+      if (taken_count != 0) port_gap_q <= 1'b0;
+      else if (port_gap) port_gap_q <= 1'b1;
     end
   end
 
@@ -727,7 +756,11 @@ module jmm_tas_client_chk (
 
   a_queue_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_tvalid |-> {out_tuser, out_tlast, out_tkeep, out_tdata} == model_head)
+      out_tvalid |-> {out_tuser, out_tlast, out_tkeep, out_tdata} == model_head[BEAT_W-2:0])
   else $error("selector queue head is not the oldest beat taken");
+
+  a_queue_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) out_tvalid |-> out_gap == model_head[BEAT_W-1])
+  else $error("class port gap not marked on the next beat, or marked without a gap");
 
 endmodule

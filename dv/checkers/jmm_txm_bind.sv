@@ -29,5 +29,11 @@ bind jmm_txm jmm_txm_chk u_chk (
     .design_start_verify (u_decide.start_verify),
     .design_start_respond(u_decide.start_respond),
     .design_pre_word     (u_decide.pre_word_pull),
-    .design_cut          (u_decide.cut_frag)
+    .design_cut          (u_decide.cut_frag),
+    .exp_beat_tkeep      (u_exp.beat_tkeep),
+    .exp_beat_tlast      (u_exp.beat_tlast),
+    .exp_beat_gap        (u_exp.beat_gap),
+    .pre_beat_tkeep      (u_pre.beat_tkeep),
+    .pre_beat_tlast      (u_pre.beat_tlast),
+    .pre_beat_gap        (u_pre.beat_gap)
 );

@@ -59,7 +59,17 @@ module jmm_txm_chk (
     input logic       design_start_verify,
     input logic       design_start_respond,
     input logic       design_pre_word,
-    input logic       design_cut
+    input logic       design_cut,
+    input logic [ 7:0] exp_beat_tkeep,
+    input logic        exp_beat_tlast,
+    input logic        exp_beat_gap,
+    input logic [ 7:0] pre_beat_tkeep,
+    input logic        pre_beat_tlast,
+    input logic        pre_beat_gap,
+    input logic [13:0] exp_head_len,
+    input logic [13:0] pre_head_len,
+    input logic        frame_over,
+    input logic [13:0] csr_max_frame_len
 );
 
   `include "jmm_defs.vh"
@@ -665,5 +675,90 @@ module jmm_txm_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       prior_header && prior_smd_s |-> !frame_paused)
   else report("a_start_not_paused");
+
+  // CLIENT WORDS AGAINST THE LENGTH
+  // Words are counted from the frame start. Every data word sent must have the
+  // tkeep and tlast of its place in a frame of L octets and no gap before it.
+  int exp_word_index;
+  int pre_word_index;
+  int exp_frame_len;
+  int pre_frame_len;
+
+  wire exp_data_pull = design_client_word && design_source_exp;
+
+  function automatic logic [7:0] keep_of(input int len, input int index);
+    int left;
+    left = len - 8 * index;
+    keep_of = left >= 8 ? 8'hFF : 8'((1 << left) - 1);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_word_index <= 0;
+      pre_word_index <= 0;
+      exp_frame_len  <= 0;
+      pre_frame_len  <= 0;
+    end else begin
+      if (exp_frame_start) begin
+        exp_frame_len  <= int'(exp_head_len);
+        exp_word_index <= 0;
+      end else if (exp_data_pull) begin
+        exp_word_index <= exp_word_index + 1;
+      end
+      if (pre_frame_start) begin
+        pre_frame_len  <= int'(pre_head_len);
+        pre_word_index <= 0;
+      end else if (design_pre_word) begin
+        pre_word_index <= pre_word_index + 1;
+      end
+    end
+  end
+
+  a_exp_word_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exp_data_pull && 8 * exp_word_index < exp_frame_len |->
+      exp_beat_tkeep == keep_of(exp_frame_len, exp_word_index) &&
+      exp_beat_tlast == (8 * exp_word_index + 8 >= exp_frame_len) && !exp_beat_gap)
+  else report("a_exp_word_keep");
+  a_pre_word_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      design_pre_word && 8 * pre_word_index < pre_frame_len |->
+      pre_beat_tkeep == keep_of(pre_frame_len, pre_word_index) &&
+      pre_beat_tlast == (8 * pre_word_index + 8 >= pre_frame_len) && !pre_beat_gap)
+  else report("a_pre_word_keep");
+
+  // OVER-LENGTH LIMIT
+  // A first beat offered here was taken at its class port in the cycle
+  // before, so the frame is judged with the register value of that cycle. A
+  // beat offered in the first cycle after reset takes the current value.
+  logic [13:0] max_len_prev_q;
+  logic        max_len_known_q;
+  logic [13:0] exp_judge_len_q;
+  logic [13:0] pre_judge_len_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_len_known_q <= 1'b0;
+    end else begin
+      max_len_known_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    max_len_prev_q <= csr_max_frame_len;
+    if (exp_first_offer) exp_judge_len_q <= max_len_known_q ? max_len_prev_q : csr_max_frame_len;
+    if (pre_first_offer) pre_judge_len_q <= max_len_known_q ? max_len_prev_q : csr_max_frame_len;
+  end
+
+  a_exp_over_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exp_frame_start && exp_judge_len_q >= 14'd64 |->
+      frame_over == (int'(exp_head_len) + 4 > int'(exp_judge_len_q)))
+  else report("a_exp_over_length");
+  a_pre_over_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_frame_start && pre_judge_len_q >= 14'd64 |->
+      frame_over == (int'(pre_head_len) + 4 > int'(pre_judge_len_q)))
+  else report("a_pre_over_length");
 
 endmodule
