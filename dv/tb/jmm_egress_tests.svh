@@ -376,10 +376,13 @@ class jmm_egress_tests;
     else expect_whole(f, what);
   endtask
 
+  // The partner takes the wire, because looped back the frames would meet
+  // the receive over-length check with the value after the write.
   task max_frame_len_first_beat();
     int lead[2];
     env.scoreboard.keep_packets = 1;
     env.configure(8'h80, 0);
+    env.use_partner(1);
     measure_write_latency();
 
     // Cycles from the head to the first beat, alone and with the class 7 frame
