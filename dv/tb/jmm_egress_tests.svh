@@ -10,7 +10,7 @@ class jmm_egress_tests;
     case (name)
       "tx_tkeep_mid_frame", "tx_port_gap_underrun", "class_express_switch",
       "max_frame_len_first_beat", "express_wait_two_smd_e", "express_wait_after_abort",
-      "rx_max_frame_len_write":
+      "rx_max_frame_len_write", "start_after_error":
       return 1;
       default: return 0;
     endcase
@@ -25,6 +25,7 @@ class jmm_egress_tests;
       "express_wait_two_smd_e": express_wait_two_smd_e();
       "express_wait_after_abort": express_wait_after_abort();
       "rx_max_frame_len_write": rx_max_frame_len_write();
+      "start_after_error": start_after_error();
       default: env.fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -599,5 +600,131 @@ class jmm_egress_tests;
           "%0d good and %0d over-length outcomes, both expected", good_seen, bad_seen));
     check(env.rx_env.failures == 0, $sformatf(
           "receive streams differ from the model: %s", env.rx_env.reason));
+  endtask
+  // START AFTER AN /E/ ENDING
+  // A short frame whose last beat has a bad tkeep, so it ends with /E/ and
+  // nothing is drained, then a frame on the same class after 0 to 20 idle
+  // cycles at the port. For the preemptable client the /S/ follows the
+  // first beat by 7 cycles in lane 0 and 6 in lane 4, and by one more cycle
+  // after an /E/ ending. The same after a good frame for comparison, and
+  // the express client measured alongside.
+  task start_after_error();
+    int idle[6] = '{0, 1, 2, 4, 8, 20};
+    string lines[$];
+    for (int express = 0; express < 2; express++) begin
+      env.configure(express ? 8'hFF : 8'h00, 0);
+      env.counters_mark();
+      for (int ended_bad = 0; ended_bad < 2; ended_bad++) begin
+        foreach (idle[i]) begin
+          int extra[2] = '{0, 0};  // starts with the extra cycle, by lane 0 and 4
+          int seen[2] = '{0, 0};
+          for (int j = 0; j < 4; j++) begin
+            int length = 64 + 4 * j;
+            jmm_frame first = env.make_frame(3, length);
+            jmm_frame next;
+            int lead;
+            int stated;
+            int lane;
+            if (ended_bad) begin
+              first.bad_keep_beat = (length + 7) / 8 - 1;
+              first.bad_keep = length % 8 == 0 ? 8'h7F : 8'h07;
+            end
+            env.send(first);
+            if (idle[i] == 0) begin
+              next = env.make_frame(3, $urandom_range(300, 60));
+              env.send(next);
+            end else begin
+              while (first.last_cycle < 0) env.cycles(1);
+              next = env.make_frame(3, $urandom_range(300, 60), first.last_cycle + 1 + idle[i]);
+              env.send(next);
+            end
+            env.drain(20000, "frame after a short one");
+            if (next.wire_start_cycle < 0) continue;
+            lane = next.wire_start_lane == 0 ? 0 : 1;
+            lead = int'(next.wire_start_cycle - next.accept_cycle);
+            stated = lane == 0 ? 7 : 6;
+            seen[lane]++;
+            if (lead == stated + 1) extra[lane]++;
+            lines.push_back($sformatf(
+                            "START_AFTER %s client, %s, %0d idle cycles at the port, lane %0d: /S/ %0d cycles after the first beat",
+                            express ? "express" : "preemptable",
+                            ended_bad ? "after /E/" : "after a good frame",
+                            next.head_cycle - first.last_cycle - 1,
+                            next.wire_start_lane,
+                            lead
+                            ));
+            if (!express)
+              check(lead == stated || (ended_bad && lead == stated + 1), $sformatf(
+                    "preemptable /S/ in lane %0d %0d cycles after the first beat, %0d idle cycles after a frame %s",
+                    next.wire_start_lane,
+                    lead,
+                    next.head_cycle - first.last_cycle - 1,
+                    ended_bad ? "ended with /E/" : "ended good"
+                    ));
+            else
+              check(lead >= 6 && lead <= 7 + ended_bad, $sformatf(
+                    "express /S/ in lane %0d %0d cycles after the first beat", next.wire_start_lane,
+                    lead));
+          end
+        end
+      end
+      env.counters_check();
+    end
+
+    // An express frame behind a preemptable frame sent with SMD-E that ends
+    // with /E/ at an underrun gap, or good. It is presented while that frame
+    // is on the wire, or 0 to 20 cycles after the monitor has seen its /T/.
+    env.configure(8'h80, 0);
+    env.scoreboard.keep_packets = 1;
+    env.counters_mark();
+    for (int ended_bad = 0; ended_bad < 2; ended_bad++) begin
+      for (int i = -1; i < 6; i++) begin
+        for (int j = 0; j < 4; j++) begin
+          jmm_frame first = env.make_frame(1, 600 + 4 * j);
+          jmm_frame express;
+          jmm_mpacket p;
+          int lead;
+          int late = env.scoreboard.long_gaps;
+          if (ended_bad) begin
+            first.gap_after_beat = 30;
+            first.gap_cycles = 1;
+          end
+          env.send(first);
+          while (first.accept_cycle < 0) env.cycles(1);
+          if (i < 0) begin
+            env.cycles(20);
+            express = env.make_frame(7, $urandom_range(300, 60));
+          end else begin
+            while (first.end_cycle < 0) env.cycles(1);
+            express = env.make_frame(7, $urandom_range(300, 60), jmm_now() + idle[i]);
+          end
+          env.send(express);
+          env.drain(20000, "express frame after a preemptable one");
+          p = packet_of(express);
+          if (p == null) continue;
+          lead = int'(express.wire_start_cycle - express.accept_cycle);
+
+          // the first frame starts on an idle link, so one late start is its own
+          late = env.scoreboard.long_gaps - late - 1;
+          lines.push_back($sformatf(
+                          "START_AFTER express frame %s, %s, lane %0d: /S/ %0d cycles after the first beat, gap %0d octets%s",
+                          i < 0 ? "waiting" : $sformatf(
+                              "first valid %0d cycles after the /T/ word",
+                              express.head_cycle - first.end_cycle
+                          ),
+                          ended_bad ? "after /E/" : "after a good frame",
+                          p.start_lane,
+                          lead,
+                          p.gap_before,
+                          late > 0 ? ", later than the earliest position" : ", at the earliest position"
+                          ));
+          check(lead >= 6 && lead <= 7 + ended_bad, $sformatf(
+                "express /S/ in lane %0d %0d cycles after the first beat", p.start_lane, lead));
+        end
+      end
+    end
+    env.counters_check();
+    env.scoreboard.keep_packets = 0;
+    foreach (lines[i]) $display("%s", lines[i]);
   endtask
 endclass
