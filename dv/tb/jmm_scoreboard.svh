@@ -21,6 +21,7 @@ class jmm_scoreboard;
   int frame_count;
   int link_changes_seen;
   longint previous_end_octet = -1;
+  bit previous_error_end;  // the packet before ended with /E/
   int gap_checks;
   bit strict_skip;  // the next start may follow an idle link
   int long_gaps;
@@ -246,6 +247,8 @@ class jmm_scoreboard;
     check_gap(p);
     if (keep_packets) packet_deficits.push_back(deficit);
     previous_kind = p.kind;
+    wait_checker.after_error_end = previous_error_end;
+    previous_error_end = p.error_end;
     strict_skip = 0;
     previous_end_octet = p.end_octet;
 

@@ -5,6 +5,7 @@ class jmm_wait_checker;
   jmm_frame previous;
   longint previous_end_cycle = -1;  // its /T/ word
   bit previous_cut_short;  // ended with /E/ or dropped at link down
+  bit after_error_end;  // the packet before this one on the wire ended with /E/
   longint waits[$];  // cycles
   int frame_ids[$];
   longint max_wait[4];  // per addFragSize
@@ -79,7 +80,10 @@ class jmm_wait_checker;
     samples[afs]++;
     if (wait_cycles > max_wait[afs]) max_wait[afs] = wait_cycles;
     if (cfg.check_wait_bound) checked[afs]++;
-    if (cfg.check_wait_bound && wait_cycles > bound_cycles(afs)) begin
+
+    // An abort is not planned ahead, so a start after an /E/ ending may come
+    // one cycle later.
+    if (cfg.check_wait_bound && wait_cycles > bound_cycles(afs) + after_error_end) begin
       violations++;
       text = $sformatf(
           "express wait %0d cycles of frame %0d over the bound of %0d (addFragSize %0d)",
@@ -87,7 +91,7 @@ class jmm_wait_checker;
           f.id,
           bound_cycles(
               afs
-          ),
+          ) + after_error_end,
           afs
       );
     end
