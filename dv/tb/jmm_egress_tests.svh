@@ -28,6 +28,7 @@ class jmm_egress_tests;
       "start_after_error": start_after_error();
       default: env.fail($sformatf("no test named %s", name));
     endcase
+    $display("EGRESS_TEST %s ended in cycle %0d", name, jmm_now());
   endtask
 
   function void check(bit condition, string text);
