@@ -9,6 +9,7 @@ module jmm_txm (
     input  wire        tas_exp_tvalid,
     input  wire        tas_exp_tlast,
     input  wire [31:0] tas_exp_tuser,
+    input  wire        tas_exp_gap,
     output wire        txm_exp_tready,
     output wire        txm_exp_start_ok,
     input  wire        tas_exp_pending,
@@ -19,6 +20,7 @@ module jmm_txm (
     input  wire        tas_pre_tvalid,
     input  wire        tas_pre_tlast,
     input  wire [31:0] tas_pre_tuser,
+    input  wire        tas_pre_gap,
     output wire        txm_pre_tready,
     output wire        txm_pre_start_ok,
     input  wire        tas_hold,
@@ -83,12 +85,12 @@ module jmm_txm (
   // CLIENT READERS
   wire        link_down;
   wire        frame_over;
-  wire [13:0] limit_len;
 
   wire        exp_head_valid;
   wire [13:0] exp_head_len;
   wire        exp_head_tsreq;
   wire [15:0] exp_head_tag;
+  wire [13:0] exp_limit_len;
   wire        exp_frame_start;
   wire        exp_word_pull;
   wire        exp_frame_abort;
@@ -106,6 +108,7 @@ module jmm_txm (
 
   wire        pre_head_valid;
   wire [13:0] pre_head_len;
+  wire [13:0] pre_limit_len;
   wire        pre_frame_start;
   wire        pre_word_pull;
   wire        pre_frame_abort;
@@ -134,6 +137,7 @@ module jmm_txm (
       .tas_tvalid   (tas_exp_tvalid),
       .tas_tlast    (tas_exp_tlast),
       .tas_tuser    (tas_exp_tuser),
+      .tas_gap      (tas_exp_gap),
       .txm_tready   (txm_exp_tready),
       .accept_enable(ready_q),
       .head_valid   (exp_head_valid),
@@ -142,7 +146,7 @@ module jmm_txm (
       .head_tag     (exp_head_tag),
       .frame_start  (exp_frame_start),
       .frame_over   (frame_over),
-      .limit_len    (limit_len),
+      .limit_len    (exp_limit_len),
       .word_pull    (exp_word_pull),
       .frame_abort  (exp_frame_abort),
       .frame_drop   (1'b0),
@@ -169,6 +173,7 @@ module jmm_txm (
       .tas_tvalid   (tas_pre_tvalid),
       .tas_tlast    (tas_pre_tlast),
       .tas_tuser    (tas_pre_tuser),
+      .tas_gap      (tas_pre_gap),
       .txm_tready   (txm_pre_tready),
       .accept_enable(ready_q),
       .head_valid   (pre_head_valid),
@@ -177,7 +182,7 @@ module jmm_txm (
       .head_tag     (),
       .frame_start  (pre_frame_start),
       .frame_over   (frame_over),
-      .limit_len    (limit_len),
+      .limit_len    (pre_limit_len),
       .word_pull    (pre_word_pull),
       .frame_abort  (pre_frame_abort),
       .frame_drop   (pre_frame_drop),
@@ -243,7 +248,7 @@ module jmm_txm (
       .exp_first_offer  (exp_first_offer),
       .exp_frame_start  (exp_frame_start),
       .frame_over       (frame_over),
-      .limit_len        (limit_len),
+      .exp_limit_len    (exp_limit_len),
       .exp_word_pull    (exp_word_pull),
       .exp_frame_abort  (exp_frame_abort),
       .pre_head_valid   (pre_head_valid),
@@ -260,6 +265,7 @@ module jmm_txm (
       .pre_frame_waiting(pre_frame_waiting),
       .pre_first_offer  (pre_first_offer),
       .pre_frame_start  (pre_frame_start),
+      .pre_limit_len    (pre_limit_len),
       .pre_word_pull    (pre_word_pull),
       .pre_frame_abort  (pre_frame_abort),
       .pre_frame_drop   (pre_frame_drop),
