@@ -19,8 +19,10 @@ module jmm_tas_change (
     output reg [47:0] start_sec,
     output reg [29:0] start_ns,
     output reg        hold_borrow,  // start less the hold advance lies in the second before
+    output reg        hold_early,   // and before time zero
     output reg [29:0] hold_ns,
     output reg        look_borrow,  // the same for the start less the lookahead lead
+    output reg        look_early,
     output reg [29:0] look_ns
 );
 
@@ -226,8 +228,8 @@ module jmm_tas_change (
           state_q     <= ST_SHIFT_FIX;
         end
         default: begin
-          {hold_borrow, hold_ns} <= shift_back(start_sec, hold_diff_q);
-          {look_borrow, look_ns} <= shift_back(start_sec, look_diff_q);
+          {hold_early, hold_borrow, hold_ns} <= shift_back(start_sec, hold_diff_q);
+          {look_early, look_borrow, look_ns} <= shift_back(start_sec, look_diff_q);
           done    <= 1'b1;
           busy    <= 1'b0;
           state_q <= ST_IDLE;
@@ -242,15 +244,14 @@ module jmm_tas_change (
   end
 
   // START LESS A LEAD
-  // A shifted time before time zero would wrap to the end of the seconds and
-  // never be reached, so it is held at zero, which every time has passed.
-  function automatic [30:0] shift_back;
+  // A shifted time before time zero is kept exact and flagged, because every walker event after
+  // it is found by adding intervals to it. Its seconds read all ones.
+  function automatic [31:0] shift_back;
     input [47:0] sec;
     input [30:0] diff;  // start ns less the lead, bit 30 a borrow
     begin
-      if (diff[30] && sec == 48'd0) shift_back = 31'd0;
-      else if (diff[30]) shift_back = {1'b1, diff[29:0] + NS_SEC};
-      else shift_back = {1'b0, diff[29:0]};
+      if (diff[30]) shift_back = {sec == 48'd0, 1'b1, diff[29:0] + NS_SEC};
+      else shift_back = {2'b00, diff[29:0]};
     end
   endfunction
 

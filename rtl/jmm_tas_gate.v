@@ -63,6 +63,7 @@ module jmm_tas_gate (
   reg  [ 2:0] arm_change_q;  // armed start is the change, else the restart
   wire [47:0] arm_sec                                                      [0:2];
   wire [29:0] arm_ns                                                       [0:2];
+  wire [ 2:0] arm_early;
   wire [ 2:0] rd_req;
   wire [ 2:0] rd_bank;
   wire [ 7:0] rd_addr                                                      [0:2];
@@ -78,6 +79,7 @@ module jmm_tas_gate (
   wire [ 2:0] walk_ahead;
   wire [47:0] walk_ev_sec                                                  [0:2];
   wire [29:0] walk_ev_ns                                                   [0:2];
+  wire [ 2:0] walk_ev_early;
   wire [ 2:0] walk_ev_valid;
   wire [ 7:0] walk_close                                                   [0:2];
   wire [ 1:0] walk_close_epoch                                             [0:2];
@@ -103,6 +105,7 @@ module jmm_tas_gate (
           .arm_cycle       (arm_cycle[w]),
           .arm_sec         (arm_sec[w]),
           .arm_ns          (arm_ns[w]),
+          .arm_early       (arm_early[w]),
           .idle_gates      (csr_gate_admin_states),
           .rd_req          (rd_req[w]),
           .rd_bank         (rd_bank[w]),
@@ -120,6 +123,7 @@ module jmm_tas_gate (
           .walk_ahead      (walk_ahead[w]),
           .walk_ev_sec     (walk_ev_sec[w]),
           .walk_ev_ns      (walk_ev_ns[w]),
+          .walk_ev_early   (walk_ev_early[w]),
           .walk_ev_valid   (walk_ev_valid[w]),
           .walk_close      (walk_close[w]),
           .walk_close_epoch(walk_close_epoch[w]),
@@ -166,8 +170,10 @@ module jmm_tas_gate (
   wire [47:0] calc_sec;
   wire [29:0] calc_ns;
   wire        calc_hold_borrow;
+  wire        calc_hold_early;
   wire [29:0] calc_hold_ns;
   wire        calc_look_borrow;
+  wire        calc_look_early;
   wire [29:0] calc_look_ns;
   reg         calc_abort;
 
@@ -187,8 +193,10 @@ module jmm_tas_gate (
       .start_sec  (calc_sec),
       .start_ns   (calc_ns),
       .hold_borrow(calc_hold_borrow),
+      .hold_early (calc_hold_early),
       .hold_ns    (calc_hold_ns),
       .look_borrow(calc_look_borrow),
+      .look_early (calc_look_early),
       .look_ns    (calc_look_ns)
   );
 
@@ -211,15 +219,19 @@ module jmm_tas_gate (
   reg [47:0] restart_sec_q;
   reg [29:0] restart_ns_q;
   reg restart_hold_borrow_q;  // hold start in the second before the restart's
+  reg restart_hold_early_q;  // and before time zero
   reg [29:0] restart_hold_ns_q;
   reg restart_look_borrow_q;
+  reg restart_look_early_q;
   reg [29:0] restart_look_ns_q;
   reg [2:0] restart_wait_q;  // walker has the restart armed and not yet entered
   reg [2:0] change_wait_q;  // walker still to be armed with the change
   reg [2:0] change_armed_q;  // walker has the change armed
   reg change_hold_borrow_q;
+  reg change_hold_early_q;
   reg [29:0] change_hold_ns_q;
   reg change_look_borrow_q;
+  reg change_look_early_q;
   reg [29:0] change_look_ns_q;
   reg [8:0] pending_holds_q;
   reg catching_q;
@@ -250,8 +262,8 @@ module jmm_tas_gate (
       look_behind_q <= 1'b0;
     end else begin
       look_behind_q <= csr_gate_enable && walk_active[LOOK] && walk_ev_valid[LOOK] && !park[LOOK] &&
-          !arm[LOOK] && !step &&
-          {time_prev_sec_q, time_prev_ns_q} >= {walk_ev_sec[LOOK], walk_ev_ns[LOOK]};
+          !arm[LOOK] && !step && (walk_ev_early[LOOK] ||
+          {time_prev_sec_q, time_prev_ns_q} >= {walk_ev_sec[LOOK], walk_ev_ns[LOOK]});
     end
   end
 
@@ -338,8 +350,10 @@ module jmm_tas_gate (
         restart_sec_q         <= calc_sec;
         restart_ns_q          <= calc_ns;
         restart_hold_borrow_q <= calc_hold_borrow;
+        restart_hold_early_q  <= calc_hold_early;
         restart_hold_ns_q     <= calc_hold_ns;
         restart_look_borrow_q <= calc_look_borrow;
+        restart_look_early_q  <= calc_look_early;
         restart_look_ns_q     <= calc_look_ns;
         if (change_defer_q) begin
           change_defer_q <= 1'b0;
@@ -368,8 +382,10 @@ module jmm_tas_gate (
         tas_gate_change_error <= change_is_request_q && request_error;
         change_is_request_q   <= 1'b0;
         change_hold_borrow_q  <= calc_hold_borrow;
+        change_hold_early_q   <= calc_hold_early;
         change_hold_ns_q      <= calc_hold_ns;
         change_look_borrow_q  <= calc_look_borrow;
+        change_look_early_q   <= calc_look_early;
         change_look_ns_q      <= calc_look_ns;
         if (need_restart_q) change_defer_q <= 1'b1;
         else change_go_q <= 1'b1;
@@ -564,6 +580,11 @@ module jmm_tas_gate (
   assign change_shifted[GATE]  = {1'b0, tas_gate_change_ns};
   assign change_shifted[HOLD]  = {change_hold_borrow_q, change_hold_ns_q};
   assign change_shifted[LOOK]  = {change_look_borrow_q, change_look_ns_q};
+
+  // The gate walker's start lies at least the guard after time zero
+  assign arm_early[GATE] = 1'b0;
+  assign arm_early[HOLD] = arm_change_q[HOLD] ? change_hold_early_q : restart_hold_early_q;
+  assign arm_early[LOOK] = arm_change_q[LOOK] ? change_look_early_q : restart_look_early_q;
 
   genvar a;
   generate

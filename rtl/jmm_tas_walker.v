@@ -15,6 +15,7 @@ module jmm_tas_walker (
     input wire [29:0] arm_cycle,
     input wire [47:0] arm_sec,
     input wire [29:0] arm_ns,
+    input wire        arm_early,  // start before time zero, its seconds all ones
     input wire [ 7:0] idle_gates, // gate states while no list runs
 
     // LIST READ PORT
@@ -36,6 +37,7 @@ module jmm_tas_walker (
     output wire        walk_ahead,        // ready with its next event still ahead
     output reg  [47:0] walk_ev_sec,       // next event, shifted time
     output reg  [29:0] walk_ev_ns,
+    output reg         walk_ev_early,     // next event before time zero
     output reg         walk_ev_valid,
     output reg  [ 7:0] walk_close,        // classes closed by the entry entered a cycle ago
     output reg  [ 1:0] walk_close_epoch,  // low bits of the seconds of its start
@@ -79,6 +81,7 @@ module jmm_tas_walker (
   reg  [29:0] sw_cycle_q;
   reg  [47:0] sw_sec_q;
   reg  [29:0] sw_ns_q;
+  reg         sw_early_q;
   reg         sw_e0_valid_q;
   reg  [ 7:0] sw_e0_gates_q;
   reg  [ 1:0] sw_e0_op_q;
@@ -154,9 +157,14 @@ module jmm_tas_walker (
   wire        next_last = {1'b0, next_index} == next_len - 9'd1;
 
   // EVENT COMPARE
-  // Both sides are registers, the time in the time unit and the event time here.
+  // Both sides are registers, the time in the time unit and the event time here. A time before
+  // time zero has its top bit clear, so it orders before every time of the time unit.
   // An event before a newly armed start is still taken on time while the two are compared.
-  wire        before_start = {walk_ev_sec, walk_ev_ns} < {sw_sec_q, sw_ns_q};
+  wire [78:0] time_key = {1'b1, time_sec, time_ns};
+  wire [78:0] ev_key = {!walk_ev_early, walk_ev_sec, walk_ev_ns};
+  wire [78:0] sw_key = {!sw_early_q, sw_sec_q, sw_ns_q};
+  wire        before_start = ev_key < sw_key;
+  wire        start_passed = time_key >= sw_key;
   wire        ready = walk_ev_valid && (!reeval_q || before_start) && next_ready;
 
   // SWITCH WHILE BEHIND
@@ -167,7 +175,7 @@ module jmm_tas_walker (
   assign jump = switch_due_q && sw_valid_q && sw_e0_valid_q && walk_active &&
       next_kind_q != NEXT_START && !park && !arm;
 
-  wire hit = ready && !park && !jump && {time_sec, time_ns} >= {walk_ev_sec, walk_ev_ns};
+  wire hit = ready && !park && !jump && time_key >= ev_key;
   wire pipe_load = phase_q == PH_IDLE && !park && !arm && !jump && ready && !after_valid_q;
 
   assign walk_ahead = ready && !park && !hit;
@@ -177,11 +185,12 @@ module jmm_tas_walker (
   wire cand_later = cand_epoch_q != walk_ev_sec[0];
   wire pipe_cend_later = pipe_cend_epoch_q != walk_ev_sec[0];
   wire [47:0] cand_sec = cand_later ? ev_sec_next : walk_ev_sec;
+  wire cand_early = walk_ev_early && !cand_later;
 
   // TRUNCATION AT THE CYCLE END
   wire past_cend = last_q || ({cand_later, cand_ns_q} >= {pipe_cend_later, pipe_cend_ns_q});
   wire        past_switch = sw_valid_q && !pipe_own_start_q &&
-      {cand_sec, cand_ns_q} >= {sw_sec_q, sw_ns_q};
+      {!cand_early, cand_sec, cand_ns_q} >= sw_key;
   wire [1:0] end_kind = past_switch ? NEXT_START : cand_kind_q;
 
   // END OF THE ENTERED ENTRY AT A HIT
@@ -193,6 +202,8 @@ module jmm_tas_walker (
   wire known_epoch = end_now ? cand_epoch_q : after_epoch_q;
   wire [47:0] known_sec = (known_kind == NEXT_START) ? sw_sec_q :
       ((known_epoch != walk_ev_sec[0]) ? ev_sec_next : walk_ev_sec);
+  wire known_early = (known_kind == NEXT_START) ? sw_early_q :
+      (walk_ev_early && known_epoch == walk_ev_sec[0]);
   wire [29:0] known_ns = end_now ? (past_switch ? sw_ns_q : cand_ns_q) : after_ns_q;
   wire known_cend_epoch = end_now ? pipe_cend_epoch_q : after_cend_epoch_q;
   wire [29:0] known_cend_ns = end_now ? pipe_cend_ns_q : after_cend_ns_q;
@@ -222,8 +233,10 @@ module jmm_tas_walker (
       walk_active    <= 1'b0;
       walk_bank      <= 1'b0;
       walk_ev_valid  <= 1'b0;
+      walk_ev_early  <= 1'b0;
       walk_close     <= 8'd0;
       sw_valid_q     <= 1'b0;
+      sw_early_q     <= 1'b0;
       sw_e0_valid_q  <= 1'b0;
       reeval_q       <= 1'b0;
       switch_due_q   <= 1'b0;
@@ -248,7 +261,7 @@ module jmm_tas_walker (
       raw_valid_q  <= 1'b0;
 
       // The compare takes its own stage, so a start is taken while behind one cycle late.
-      switch_due_q <= sw_valid_q && !arm && !park && {time_sec, time_ns} >= {sw_sec_q, sw_ns_q};
+      switch_due_q <= sw_valid_q && !arm && !park && start_passed;
 
       // READ REQUESTS
       // One read per walker is in flight. A list start outranks the next entry because the armed
@@ -333,6 +346,7 @@ module jmm_tas_walker (
             walk_ev_valid <= 1'b1;
             walk_ev_sec   <= past_switch ? sw_sec_q : cand_sec;
             walk_ev_ns    <= past_switch ? sw_ns_q : cand_ns_q;
+            walk_ev_early <= past_switch ? sw_early_q : cand_early;
             cend_epoch_q  <= pipe_cend_epoch_q;
             cend_ns_q     <= pipe_cend_ns_q;
             next_kind_q   <= end_kind;
@@ -359,9 +373,10 @@ module jmm_tas_walker (
           // A start armed while waiting is compared with the pending event.
           if (reeval_q && !arm && !pipe_load) begin
             reeval_q <= 1'b0;
-            if (walk_ev_valid && {walk_ev_sec, walk_ev_ns} >= {sw_sec_q, sw_ns_q}) begin
+            if (walk_ev_valid && !before_start) begin
               walk_ev_sec   <= sw_sec_q;
               walk_ev_ns    <= sw_ns_q;
+              walk_ev_early <= sw_early_q;
               next_kind_q   <= NEXT_START;
               after_valid_q <= 1'b0;
             end
@@ -376,6 +391,7 @@ module jmm_tas_walker (
         walk_ev_valid  <= 1'b1;
         walk_ev_sec    <= sw_sec_q;
         walk_ev_ns     <= sw_ns_q;
+        walk_ev_early  <= sw_early_q;
         next_kind_q    <= NEXT_START;
         reeval_q       <= 1'b0;
         after_valid_q  <= 1'b0;
@@ -411,8 +427,9 @@ module jmm_tas_walker (
 
         if (known_valid) begin
           // end of the entered entry already known
-          walk_ev_sec  <= known_sec;
-          walk_ev_ns   <= known_ns;
+          walk_ev_sec   <= known_sec;
+          walk_ev_ns    <= known_ns;
+          walk_ev_early <= known_early;
           cend_epoch_q <= known_cend_epoch;
           cend_ns_q    <= known_cend_ns;
           next_kind_q <= known_kind;
@@ -459,6 +476,7 @@ module jmm_tas_walker (
         sw_cycle_q    <= arm_cycle;
         sw_sec_q      <= arm_sec;
         sw_ns_q       <= arm_ns;
+        sw_early_q    <= arm_early;
         sw_e0_valid_q <= 1'b0;
         want_start_q  <= 1'b1;
         reeval_q      <= 1'b1;
@@ -469,6 +487,7 @@ module jmm_tas_walker (
           walk_ev_valid <= 1'b1;
           walk_ev_sec   <= arm_sec;
           walk_ev_ns    <= arm_ns;
+          walk_ev_early <= arm_early;
           next_kind_q   <= NEXT_START;
           reeval_q      <= 1'b0;
         end
@@ -486,6 +505,7 @@ module jmm_tas_walker (
         walk_active    <= 1'b0;
         walk_hold      <= 1'b0;
         walk_ev_valid  <= 1'b0;
+        walk_ev_early  <= 1'b0;
         sw_valid_q     <= 1'b0;
         sw_e0_valid_q  <= 1'b0;
         reeval_q       <= 1'b0;

@@ -342,6 +342,7 @@ module jmm_tas_gate_chk (
     input logic        tsu_time_step,
     input logic [47:0] walk_ev_sec     [0:2],
     input logic [29:0] walk_ev_ns      [0:2],
+    input logic [ 2:0] walk_ev_early,
     input logic [ 2:0] walk_ev_valid,
     input logic        catching_q,
 
@@ -441,9 +442,11 @@ module jmm_tas_gate_chk (
   logic   [1:0] lag_check_q;
   longint       lag_q       [0:1];
 
+  // An event before time zero has seconds of all ones, read as -1.
   function automatic longint lag_of(int w);
-    return (longint'(tsu_time_sec) - longint'(walk_ev_sec[w])) * 1_000_000_000 +
-        longint'(tsu_time_ns) - longint'(walk_ev_ns[w]);
+    longint event_sec = walk_ev_early[w] ? -1 : longint'(walk_ev_sec[w]);
+    return (longint'(tsu_time_sec) - event_sec) * 1_000_000_000 + longint'(tsu_time_ns) -
+        longint'(walk_ev_ns[w]);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -609,7 +612,12 @@ module jmm_tas_walker_chk (
     input logic        after_valid_q,
     input logic [ 1:0] after_kind_q,
     input logic [47:0] known_sec,
-    input logic [29:0] known_ns
+    input logic [29:0] known_ns,
+    input logic        walk_ev_valid,
+    input logic        walk_ev_early,
+    input logic        sw_valid_q,
+    input logic        sw_early_q,
+    input logic [47:0] sw_sec_q
 );
 
   localparam logic [2:0] PH_IDLE = 3'd0;
@@ -656,6 +664,18 @@ module jmm_tas_walker_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     hit && after_valid_q && after_kind_q != NEXT_START |-> {known_sec, known_ns} == after_whole_q)
   else $error("event after the next no longer within a second after the next event");
+
+  // START BEFORE TIME ZERO
+  // Such a time keeps seconds of all ones, which its flag orders before every time.
+  a_early_event_sec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_ev_valid && walk_ev_early |-> walk_ev_sec == '1)
+  else $error("event before time zero with seconds %0d", walk_ev_sec);
+
+  a_early_start_sec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sw_valid_q && sw_early_q |-> sw_sec_q == '1)
+  else $error("start before time zero with seconds %0d", sw_sec_q);
 
 endmodule
 
