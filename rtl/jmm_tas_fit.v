@@ -13,6 +13,7 @@ module jmm_tas_fit (
     input wire [ 1:0] look_close_epoch,  // low bits of the seconds
     input wire [29:0] look_close_ns,
     input wire        look_close_far,    // two seconds or more before the time
+    input wire        look_start,        // the close is at the start of a new or restarted list
 
     // CONSERVATIVE CLOSE
     input wire        clear,          // forget every queued close
@@ -55,7 +56,9 @@ module jmm_tas_fit (
   reg  [ 7:0] push1_mask_q;
   reg  [ 1:0] push1_epoch_q;
   reg         push1_far_q;
+  reg         push1_start_q;
   reg  [ 7:0] push2_mask_q;
+  reg         push2_start_q;
   reg  [ 1:0] push2_epoch_q;
   reg  [29:0] push2_ns_q;
   reg         push2_far_q;
@@ -72,11 +75,15 @@ module jmm_tas_fit (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push1_mask_q <= 8'd0;
-      push2_mask_q <= 8'd0;
+      push1_mask_q  <= 8'd0;
+      push1_start_q <= 1'b0;
+      push2_mask_q  <= 8'd0;
+      push2_start_q <= 1'b0;
     end else begin
-      push1_mask_q <= clear ? 8'd0 : look_close;
-      push2_mask_q <= clear ? 8'd0 : push1_mask_q;
+      push1_mask_q  <= clear ? 8'd0 : look_close;
+      push1_start_q <= look_start && !clear;
+      push2_mask_q  <= clear ? 8'd0 : push1_mask_q;
+      push2_start_q <= push1_start_q && !clear;
     end
   end
 
@@ -122,6 +129,22 @@ module jmm_tas_fit (
       time_ns
   );
 
+  // NEW LIST START
+  // Closes queued at or after the start are dropped. Queued and pushed closes lie within a
+  // second of each other unless one is far, so the difference of their epochs orders them.
+  function automatic not_before;
+    input [CLOSE_W-1:0] close;
+    input [CLOSE_W-1:0] start;
+    reg [1:0] ahead;
+    begin
+      ahead = close[EPOCH+:2] - start[EPOCH+:2];
+      if (start[FAR]) not_before = 1'b1;
+      else if (close[FAR]) not_before = 1'b0;
+      else if (ahead == 2'd0) not_before = close[29:0] >= start[29:0];
+      else not_before = ahead != 2'd3;
+    end
+  endfunction
+
   // CLASS QUEUES
   genvar k;
   generate
@@ -143,6 +166,12 @@ module jmm_tas_fit (
 
       wire push = push2_mask_q[k];
       wire pop = head_passed_q && count_q != 2'd0;
+
+      // Closes kept after the pop and a new list's start, then the push behind them
+      wire head_keep = count_q != 2'd0 && !pop &&
+          !(push2_start_q && not_before(head_q, push2_close));
+      wire tail_keep = count_q == 2'd2 && !(push2_start_q && not_before(tail_q, push2_close));
+      wire [1:0] kept = {1'b0, head_keep} + {1'b0, tail_keep};
 
       wire [CLOSE_W-1:0] nc_next = pop ? tail_q : head_q;
       wire [1:0] nc_index = nc_epoch_q - time_prev_sec[1:0];
@@ -167,33 +196,18 @@ module jmm_tas_fit (
           fit_none[k]    <= 1'b0;
         end else begin
           // Passed closes, compared on registers
-          head_passed_q  <= !pop && count_q != 2'd0 && head_due;
+          head_passed_q  <= head_keep && head_due;
           blind_passed_q <= blind_q && blind_due;
 
           // Queue update
-          if (pop && push) begin
-            if (count_q == 2'd1) begin
-              head_q <= push2_close;
-            end else begin
-              head_q <= tail_q;
-              tail_q <= push2_close;
-            end
-          end else if (pop) begin
-            head_q  <= tail_q;
-            count_q <= count_q - 2'd1;
-          end else if (push) begin
-            if (count_q == 2'd0) begin
-              head_q  <= push2_close;
-              count_q <= 2'd1;
-            end else if (count_q == 2'd1) begin
-              tail_q  <= push2_close;
-              count_q <= 2'd2;
-            end else begin
-              blind_q       <= 1'b1;
-              blind_close_q <= push2_close;
-            end
+          if (!head_keep) head_q <= tail_keep ? tail_q : push2_close;
+          if (push && kept == 2'd1) tail_q <= push2_close;
+          if (push && kept == 2'd2) begin
+            blind_q       <= 1'b1;
+            blind_close_q <= push2_close;
           end
-          if (blind_passed_q && !(push && count_q == 2'd2 && !pop)) begin
+          count_q <= (push && kept != 2'd2) ? kept + 2'd1 : kept;
+          if (blind_passed_q && !(push && kept == 2'd2)) begin
             blind_q <= 1'b0;
           end
           if (clear) begin
@@ -204,8 +218,8 @@ module jmm_tas_fit (
 
           // NEXT CLOSE FROM THE QUEUE
           // A far close has passed, and a passed close gives a distance of 0.
-          nc_valid_q <= count_q != 2'd0 && !pop && !clear && !nc_next[FAR];
-          nc_none_q  <= (count_q == 2'd0 || (pop && count_q == 2'd1)) && !clear;
+          nc_valid_q <= head_keep && !clear && !nc_next[FAR];
+          nc_none_q  <= kept == 2'd0 && !clear;
           nc_epoch_q <= nc_next[EPOCH+:2];
           nc_ns_q    <= nc_next[29:0];
 

@@ -626,6 +626,7 @@ module jmm_tas_gate (
       .gate_ev_valid   (walk_ev_valid[GATE]),
       .gate_ev_sec     (walk_ev_sec[GATE]),
       .gate_ev_ns      (walk_ev_ns[GATE]),
+      .look_start      (walk_start[LOOK]),
       .fit_none        (fit_none),
       .fit_dist        (fit_dist),
       .fit_min         (fit_min)
