@@ -107,6 +107,7 @@ module jmm_tas_gate (
           .arm_ns          (arm_ns[w]),
           .arm_early       (arm_early[w]),
           .idle_gates      (csr_gate_admin_states),
+          .idle_held       (tas_gate_pending),
           .rd_req          (rd_req[w]),
           .rd_bank         (rd_bank[w]),
           .rd_addr         (rd_addr[w]),

@@ -17,6 +17,7 @@ module jmm_tas_walker (
     input wire [29:0] arm_ns,
     input wire        arm_early,  // start before time zero, its seconds all ones
     input wire [ 7:0] idle_gates, // gate states while no list runs
+    input wire        idle_held,  // idle gates cannot change before the armed start
 
     // LIST READ PORT
     output reg         rd_req,
@@ -82,6 +83,8 @@ module jmm_tas_walker (
   reg  [47:0] sw_sec_q;
   reg  [29:0] sw_ns_q;
   reg         sw_early_q;
+  reg         sw_known_q;  // the gates until the start are those the walker holds
+  reg         sw_fresh_q;  // start armed in the previous cycle
   reg         sw_e0_valid_q;
   reg  [ 7:0] sw_e0_gates_q;
   reg  [ 1:0] sw_e0_op_q;
@@ -167,6 +170,12 @@ module jmm_tas_walker (
   wire        start_passed = time_key >= sw_key;
   wire        ready = walk_ev_valid && (!reeval_q || before_start) && next_ready;
 
+  // CLOSES AT A LIST START
+  // Unless the walker holds the gates in force until the start, every class that entry 0
+  // closes is taken as closing there. A class that is open until the start then closes exactly
+  // there, and a frame of a closed class is not eligible anyway.
+  wire [7:0] start_gates = (next_start && !sw_known_q) ? 8'hFF : walk_gates;
+
   // SWITCH WHILE BEHIND
   // A walker still in the old list when the armed start time passes drops the old entries it
   // has not reached, and the end time being worked out, and takes the start next. A switch
@@ -237,6 +246,8 @@ module jmm_tas_walker (
       walk_close     <= 8'd0;
       sw_valid_q     <= 1'b0;
       sw_early_q     <= 1'b0;
+      sw_known_q     <= 1'b0;
+      sw_fresh_q     <= 1'b0;
       sw_e0_valid_q  <= 1'b0;
       reeval_q       <= 1'b0;
       switch_due_q   <= 1'b0;
@@ -257,11 +268,16 @@ module jmm_tas_walker (
     end else begin
       walk_enter   <= hit;
       walk_start   <= hit && next_start;
-      walk_close   <= hit ? (walk_gates & ~next_gates) : 8'd0;
+      walk_close   <= hit ? (start_gates & ~next_gates) : 8'd0;
       raw_valid_q  <= 1'b0;
+      sw_fresh_q   <= arm && walk_active;
 
       // The compare takes its own stage, so a start is taken while behind one cycle late.
       switch_due_q <= sw_valid_q && !arm && !park && start_passed;
+
+      // A start already passed when it was armed can follow entries that a running walker
+      // entered after it.
+      if (sw_fresh_q && start_passed) sw_known_q <= 1'b0;
 
       // READ REQUESTS
       // One read per walker is in flight. A list start outranks the next entry because the armed
@@ -393,6 +409,7 @@ module jmm_tas_walker (
         walk_ev_ns     <= sw_ns_q;
         walk_ev_early  <= sw_early_q;
         next_kind_q    <= NEXT_START;
+        sw_known_q     <= 1'b0;
         reeval_q       <= 1'b0;
         after_valid_q  <= 1'b0;
         want_next_q    <= 1'b0;
@@ -477,6 +494,7 @@ module jmm_tas_walker (
         sw_sec_q      <= arm_sec;
         sw_ns_q       <= arm_ns;
         sw_early_q    <= arm_early;
+        sw_known_q    <= walk_active ? walk_ev_valid : idle_held;
         sw_e0_valid_q <= 1'b0;
         want_start_q  <= 1'b1;
         reeval_q      <= 1'b1;
@@ -507,6 +525,7 @@ module jmm_tas_walker (
         walk_ev_valid  <= 1'b0;
         walk_ev_early  <= 1'b0;
         sw_valid_q     <= 1'b0;
+        sw_known_q     <= 1'b0;
         sw_e0_valid_q  <= 1'b0;
         reeval_q       <= 1'b0;
         next_valid_q   <= 1'b0;
