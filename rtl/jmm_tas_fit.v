@@ -21,6 +21,10 @@ module jmm_tas_fit (
     input wire        gate_ev_valid,
     input wire [47:0] gate_ev_sec,
     input wire [29:0] gate_ev_ns,
+    input wire        gate_active,    // gate walker runs a list
+    input wire        guard_valid,    // a list start time is being computed
+    input wire [ 1:0] guard_epoch,    // low bits of the seconds
+    input wire [29:0] guard_ns,       // earliest start it can give
 
     // DISTANCE PER CLASS
     output reg  [  7:0] fit_none,  // no close within the lead
@@ -129,6 +133,25 @@ module jmm_tas_fit (
       time_ns
   );
 
+  // DISTANCE TO THE GUARD BOUND
+  // The bound lies within about the guard of the time while it is valid, and its seconds are
+  // read from their low bits as for a queued close.
+  wire [1:0] guard_index = guard_epoch - time_prev_sec[1:0];
+  wire [DIST_W-1:0] guard_dist = distance(
+      guard_valid,
+      sec_same[guard_index],
+      guard_index == 2'd1,
+      sec_later[guard_index],
+      guard_ns,
+      time_ns
+  );
+
+  // The bound stands in for the gate walker's event while it is earlier, or while the gate
+  // walker waits for a list start not yet known. A running gate walker without its next event
+  // still gives 0.
+  wire guard_first = guard_valid && (gate_ev_valid ? guard_dist < gate_dist : !gate_active);
+  wire [DIST_W-1:0] cautious_dist = guard_first ? guard_dist : gate_dist;
+
   // NEW LIST START
   // Closes queued at or after the start are dropped. Queued and pushed closes lie within a
   // second of each other unless one is far, so the difference of their epochs orders them.
@@ -226,7 +249,7 @@ module jmm_tas_fit (
           // DISTANCE
           fit_none[k] <= !cautious && nc_none_q;
           if (clear) dist_q <= {DIST_W{1'b0}};
-          else if (cautious) dist_q <= gate_dist;
+          else if (cautious) dist_q <= cautious_dist;
           else
             dist_q <= distance(
                 nc_valid_q,

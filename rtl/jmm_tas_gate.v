@@ -273,6 +273,48 @@ module jmm_tas_gate (
     time_prev_ns_q  <= tsu_time_ns;
   end
 
+  // GUARD BOUND
+  // While a change or restart time is computed, its list start lies no earlier than the time
+  // of the request, step or lag plus the guard, and the fit check may take that as a close.
+  // The first of these times is kept until the walkers are armed with the result.
+  reg         guard_valid_q;
+  reg  [ 1:0] guard_epoch_q;
+  reg  [29:0] guard_ns_q;
+  wire [29:0] guard_sum_ns;
+  wire        guard_sum_carry;
+  wire        guard_busy = need_change_q || need_restart_q || job_start || calc_busy || calc_done ||
+      change_go_q || change_defer_q || arm[GATE];
+
+  jmm_tas_add_ns #(
+      .STAGES(0)
+  ) u_guard (
+      .clk    (clk),
+      .time_ns(tsu_time_ns),
+      .offset (JMM_GATE_GUARD_NS[30:0]),
+      .sum_ns (guard_sum_ns),
+      .carry  (guard_sum_carry)
+  );
+
+  wire guard_set = step ? (tas_gate_running || tas_gate_pending || request) :
+      ((request || lag_restart) && !guard_valid_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_valid_q <= 1'b0;
+    end else begin
+      if (!csr_gate_enable) guard_valid_q <= 1'b0;
+      else if (guard_set) guard_valid_q <= 1'b1;
+      else if (!guard_busy) guard_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (guard_set) begin
+      guard_epoch_q <= tsu_time_sec[1:0] + {1'b0, guard_sum_carry};
+      guard_ns_q    <= guard_sum_ns;
+    end
+  end
+
   // Holds of the new list that the hold walker has entered when the gate walker switches
   wire hold_entered = walk_enter[HOLD] && walk_op[HOLD] == JMM_GCL_OP_HOLD;
   wire [8:0] switch_holds = walk_start[HOLD] ? {8'd0, hold_entered} :
@@ -627,6 +669,10 @@ module jmm_tas_gate (
       .gate_ev_valid   (walk_ev_valid[GATE]),
       .gate_ev_sec     (walk_ev_sec[GATE]),
       .gate_ev_ns      (walk_ev_ns[GATE]),
+      .gate_active     (walk_active[GATE]),
+      .guard_valid     (guard_valid_q),
+      .guard_epoch     (guard_epoch_q),
+      .guard_ns        (guard_ns_q),
       .look_start      (walk_start[LOOK]),
       .fit_none        (fit_none),
       .fit_dist        (fit_dist),

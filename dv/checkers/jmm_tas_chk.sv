@@ -363,6 +363,10 @@ module jmm_tas_gate_chk (
     // SOURCES OF THE ARMED START TIMES
     input logic [ 2:0] arm,
     input logic [ 2:0] arm_change_q,
+    input logic [47:0] arm_sec         [0:2],
+    input logic [29:0] arm_ns          [0:2],
+    input logic        guard_set,
+    input logic        guard_valid_q,
     input logic [47:0] calc_sec,
     input logic [29:0] calc_ns,
     input logic        calc_hold_borrow,
@@ -587,6 +591,25 @@ module jmm_tas_gate_chk (
       }
   ))
   else $error("change time changed before a walker took it");
+
+  // GUARD BOUND
+  // The fit check takes the request, step or lag time plus the guard as a close while a list
+  // start is computed, so no start armed meanwhile may come earlier.
+  logic [77:0] guard_base_q;
+  always_ff @(posedge clk) begin
+    if (guard_set) guard_base_q <= {tsu_time_sec, tsu_time_ns};
+  end
+
+  function automatic longint whole_ns(input logic [47:0] sec, input logic [29:0] ns);
+    return longint'(sec) * 1_000_000_000 + longint'(ns);
+  endfunction
+
+  a_guard_not_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arm[GATE] && guard_valid_q && csr_gate_enable |->
+      whole_ns(arm_sec[GATE], arm_ns[GATE]) >=
+      whole_ns(guard_base_q[77:30], guard_base_q[29:0]) + JMM_GATE_GUARD_NS)
+  else $error("gate walker armed with a start before the guard bound");
 
 endmodule
 
