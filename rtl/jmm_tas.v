@@ -132,6 +132,9 @@ module jmm_tas #(
       wire [7:0] fit_none;
       wire [7:0] fit_min;
       wire [DIST_W*8-1:0] fit_dist;
+      wire guard_on;
+      wire [DIST_W-1:0] guard_dist;
+      wire guard_min;
       wire gate_hold;
       reg [7:0] gate_open_q;
 
@@ -168,7 +171,10 @@ module jmm_tas #(
           .gate_hold              (gate_hold),
           .fit_none               (fit_none),
           .fit_dist               (fit_dist),
-          .fit_min                (fit_min)
+          .fit_min                (fit_min),
+          .guard_on               (guard_on),
+          .guard_dist             (guard_dist),
+          .guard_min              (guard_min)
       );
 
       always @(posedge clk or negedge rst_n) begin
@@ -195,8 +201,10 @@ module jmm_tas #(
       for (c = 0; c < JMM_NUM_CLASSES; c = c + 1) begin : g_fit
         wire [DIST_W-1:0] distance = fit_dist[c*DIST_W+:DIST_W];
         wire fits_need = head_need_q[c] <= {1'b0, distance, 7'd0};
+        wire fits_guard = head_need_q[c] <= {1'b0, guard_dist, 7'd0};
         wire no_close = fit_free_q || fit_none[c];
-        assign frame_fits[c] = no_close || (head_short_q[c] ? fit_min[c] : fits_need);
+        wire guard_ok = !guard_on || (head_short_q[c] ? guard_min : fits_guard);
+        assign frame_fits[c] = (no_close || (head_short_q[c] ? fit_min[c] : fits_need)) && guard_ok;
       end
 
       assign gate_open = gate_open_q;

@@ -29,7 +29,10 @@ module jmm_tas_fit (
     // DISTANCE PER CLASS
     output reg  [  7:0] fit_none,  // no close within the lead
     output wire [111:0] fit_dist,  // ns to the next close, 14 bits per class, saturated
-    output wire [  7:0] fit_min    // distance covers a frame of 60 octets or less
+    output wire [  7:0] fit_min,   // distance covers a frame of 60 octets or less
+    output reg          guard_on,  // every class is also held to the guard distance
+    output reg  [ 13:0] guard_dist_q,
+    output wire         guard_min
 );
 
   // Shared definitions, of which each unit uses a few
@@ -146,11 +149,23 @@ module jmm_tas_fit (
       time_ns
   );
 
-  // The bound stands in for the gate walker's event while it is earlier, or while the gate
-  // walker waits for a list start not yet known. A running gate walker without its next event
+  // The guard distance is applied to every class beside its own, so a parked gate walker that
+  // waits for that start leaves the limit to it. A running gate walker without its next event
   // still gives 0.
-  wire guard_first = guard_valid && (gate_ev_valid ? guard_dist < gate_dist : !gate_active);
-  wire [DIST_W-1:0] cautious_dist = guard_first ? guard_dist : gate_dist;
+  wire [DIST_W-1:0] cautious_dist = (!gate_ev_valid && !gate_active && guard_valid) ?
+      DIST_MAX : gate_dist;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_on     <= 1'b0;
+      guard_dist_q <= {DIST_W{1'b0}};
+    end else begin
+      guard_on     <= guard_valid && !clear;
+      guard_dist_q <= guard_dist;
+    end
+  end
+
+  assign guard_min = guard_dist_q >= DIST_MIN_FRAME;
 
   // NEW LIST START
   // Closes queued at or after the start are dropped. Queued and pushed closes lie within a

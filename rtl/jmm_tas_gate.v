@@ -42,7 +42,10 @@ module jmm_tas_gate (
     output wire         gate_hold,
     output wire [  7:0] fit_none,
     output wire [111:0] fit_dist,
-    output wire [  7:0] fit_min
+    output wire [  7:0] fit_min,
+    output wire         guard_on,
+    output wire [ 13:0] guard_dist,
+    output wire         guard_min
 );
 
   // Shared definitions, of which each unit uses a few
@@ -315,6 +318,14 @@ module jmm_tas_gate (
     end
   end
 
+  // A close that the lookahead walker offers reaches the queue's distance four cycles later,
+  // so the walker must have been ahead for that long before the queue is used.
+  reg [2:0] look_ahead_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) look_ahead_q <= 3'b000;
+    else look_ahead_q <= {look_ahead_q[1:0], walk_ahead[LOOK]};
+  end
+
   // Holds of the new list that the hold walker has entered when the gate walker switches
   wire hold_entered = walk_enter[HOLD] && walk_op[HOLD] == JMM_GCL_OP_HOLD;
   wire [8:0] switch_holds = walk_start[HOLD] ? {8'd0, hold_entered} :
@@ -529,7 +540,7 @@ module jmm_tas_gate (
       end
 
       // LOOKAHEAD CATCHING UP
-      if (walk_ahead[LOOK]) catching_q <= 1'b0;
+      if (walk_ahead[LOOK] && look_ahead_q == 3'b111) catching_q <= 1'b0;
       if (arm[LOOK] || park[LOOK] || look_behind_q) catching_q <= 1'b1;
 
       // LAG RESTART
@@ -676,7 +687,10 @@ module jmm_tas_gate (
       .look_start      (walk_start[LOOK]),
       .fit_none        (fit_none),
       .fit_dist        (fit_dist),
-      .fit_min         (fit_min)
+      .fit_min         (fit_min),
+      .guard_on        (guard_on),
+      .guard_dist_q    (guard_dist),
+      .guard_min       (guard_min)
   );
 
   // OUTPUTS
