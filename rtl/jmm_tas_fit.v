@@ -127,11 +127,15 @@ module jmm_tas_fit (
   // DISTANCE TO THE GATE WALKER'S NEXT EVENT
   // Taken from the walker's register as it stands, so an entry entered in the previous cycle is
   // judged with the time of its first cycle. Every class shares it.
+  // The guard distance is applied to every class beside its own, so a parked gate walker that
+  // waits for that start leaves the limit to it and reads as an event beyond the distance range.
+  // A running gate walker without its next event still gives 0.
+  wire gate_waits = !gate_ev_valid && !gate_active && guard_valid;
   wire [DIST_W-1:0] gate_dist = distance(
-      gate_ev_valid,
-      gate_ev_sec == time_sec,
-      gate_ev_sec == prev_sec_next,
-      gate_ev_sec > time_sec,
+      gate_ev_valid || gate_waits,
+      !gate_waits && gate_ev_sec == time_sec,
+      !gate_waits && gate_ev_sec == prev_sec_next,
+      gate_waits || gate_ev_sec > time_sec,
       gate_ev_ns,
       time_ns
   );
@@ -148,12 +152,6 @@ module jmm_tas_fit (
       guard_ns,
       time_ns
   );
-
-  // The guard distance is applied to every class beside its own, so a parked gate walker that
-  // waits for that start leaves the limit to it. A running gate walker without its next event
-  // still gives 0.
-  wire [DIST_W-1:0] cautious_dist = (!gate_ev_valid && !gate_active && guard_valid) ?
-      DIST_MAX : gate_dist;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,7 +262,7 @@ module jmm_tas_fit (
           // DISTANCE
           fit_none[k] <= !cautious && nc_none_q;
           if (clear) dist_q <= {DIST_W{1'b0}};
-          else if (cautious) dist_q <= cautious_dist;
+          else if (cautious) dist_q <= gate_dist;
           else
             dist_q <= distance(
                 nc_valid_q,
