@@ -279,14 +279,16 @@ module jmm_tas_gate (
   // GUARD BOUND
   // While a change or restart time is computed, its list start lies no earlier than the time
   // of the request, step or lag plus the guard, and the fit check may take that as a close.
-  // The first of these times is kept until the walkers are armed with the result.
+  // The first of these times is kept until the gate walker has compared the armed start with
+  // its next event, which takes up to five cycles after the arm while it works out an end.
   reg         guard_valid_q;
+  reg  [ 4:0] guard_arm_q;  // gate walker armed in one of the last five cycles
   reg  [ 1:0] guard_epoch_q;
   reg  [29:0] guard_ns_q;
   wire [29:0] guard_sum_ns;
   wire        guard_sum_carry;
   wire        guard_busy = need_change_q || need_restart_q || job_start || calc_busy || calc_done ||
-      change_go_q || change_defer_q || arm[GATE];
+      change_go_q || change_defer_q || arm[GATE] || guard_arm_q != 5'd0;
 
   jmm_tas_add_ns #(
       .STAGES(0)
@@ -304,7 +306,9 @@ module jmm_tas_gate (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guard_valid_q <= 1'b0;
+      guard_arm_q   <= 5'd0;
     end else begin
+      guard_arm_q <= {guard_arm_q[3:0], arm[GATE]};
       if (!csr_gate_enable) guard_valid_q <= 1'b0;
       else if (guard_set) guard_valid_q <= 1'b1;
       else if (!guard_busy) guard_valid_q <= 1'b0;
