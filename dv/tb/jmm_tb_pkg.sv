@@ -59,5 +59,7 @@ package jmm_tb_pkg;
   `include "jmm_merge_tests.svh"
   `include "jmm_time_tests.svh"
   `include "jmm_cover_tests.svh"
+  `include "jmm_fit_model.svh"
+  `include "jmm_gate_fit_tests.svh"
   `include "jmm_top_tests.svh"
 endpackage

@@ -18,7 +18,9 @@ class jmm_top_tests;
       "reset_mid_traffic", "reset_mid_schedule", "express_priority", "random_init", "idle_latency",
       "preemptable_first", "preempt_smoke", "back_to_back_class", "pm8_splice_after_fault":
       return 1;
-      default: return merge_tests.has_test(name) || time_tests.has_test(name);
+      default:
+      return merge_tests.has_test(name) || time_tests.has_test(name) ||
+          jmm_gate_fit_tests::has_test(name);
     endcase
   endfunction
 
@@ -41,6 +43,10 @@ class jmm_top_tests;
       default:
       if (merge_tests.has_test(name)) merge_tests.run(name);
       else if (time_tests.has_test(name)) time_tests.run(name);
+      else if (jmm_gate_fit_tests::has_test(name)) begin
+        jmm_gate_fit_tests fit_tests = new(env);
+        fit_tests.run(name);
+      end
       else if (jmm_cover_tests::has_test(name)) begin
         jmm_cover_tests cover_tests = new(env);
         cover_tests.run(name);
