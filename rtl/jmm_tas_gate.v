@@ -42,7 +42,10 @@ module jmm_tas_gate (
     output wire         gate_hold,
     output wire [  7:0] fit_none,
     output wire [111:0] fit_dist,
-    output wire [  7:0] fit_min
+    output wire [  7:0] fit_min,
+    output wire         guard_on,
+    output wire [ 13:0] guard_dist,
+    output wire         guard_min
 );
 
   // Shared definitions, of which each unit uses a few
@@ -63,6 +66,7 @@ module jmm_tas_gate (
   reg  [ 2:0] arm_change_q;  // armed start is the change, else the restart
   wire [47:0] arm_sec                                                      [0:2];
   wire [29:0] arm_ns                                                       [0:2];
+  wire [ 2:0] arm_early;
   wire [ 2:0] rd_req;
   wire [ 2:0] rd_bank;
   wire [ 7:0] rd_addr                                                      [0:2];
@@ -78,6 +82,7 @@ module jmm_tas_gate (
   wire [ 2:0] walk_ahead;
   wire [47:0] walk_ev_sec                                                  [0:2];
   wire [29:0] walk_ev_ns                                                   [0:2];
+  wire [ 2:0] walk_ev_early;
   wire [ 2:0] walk_ev_valid;
   wire [ 7:0] walk_close                                                   [0:2];
   wire [ 1:0] walk_close_epoch                                             [0:2];
@@ -103,7 +108,9 @@ module jmm_tas_gate (
           .arm_cycle       (arm_cycle[w]),
           .arm_sec         (arm_sec[w]),
           .arm_ns          (arm_ns[w]),
+          .arm_early       (arm_early[w]),
           .idle_gates      (csr_gate_admin_states),
+          .idle_held       (tas_gate_pending),
           .rd_req          (rd_req[w]),
           .rd_bank         (rd_bank[w]),
           .rd_addr         (rd_addr[w]),
@@ -120,6 +127,7 @@ module jmm_tas_gate (
           .walk_ahead      (walk_ahead[w]),
           .walk_ev_sec     (walk_ev_sec[w]),
           .walk_ev_ns      (walk_ev_ns[w]),
+          .walk_ev_early   (walk_ev_early[w]),
           .walk_ev_valid   (walk_ev_valid[w]),
           .walk_close      (walk_close[w]),
           .walk_close_epoch(walk_close_epoch[w]),
@@ -166,8 +174,10 @@ module jmm_tas_gate (
   wire [47:0] calc_sec;
   wire [29:0] calc_ns;
   wire        calc_hold_borrow;
+  wire        calc_hold_early;
   wire [29:0] calc_hold_ns;
   wire        calc_look_borrow;
+  wire        calc_look_early;
   wire [29:0] calc_look_ns;
   reg         calc_abort;
 
@@ -187,8 +197,10 @@ module jmm_tas_gate (
       .start_sec  (calc_sec),
       .start_ns   (calc_ns),
       .hold_borrow(calc_hold_borrow),
+      .hold_early (calc_hold_early),
       .hold_ns    (calc_hold_ns),
       .look_borrow(calc_look_borrow),
+      .look_early (calc_look_early),
       .look_ns    (calc_look_ns)
   );
 
@@ -211,15 +223,19 @@ module jmm_tas_gate (
   reg [47:0] restart_sec_q;
   reg [29:0] restart_ns_q;
   reg restart_hold_borrow_q;  // hold start in the second before the restart's
+  reg restart_hold_early_q;  // and before time zero
   reg [29:0] restart_hold_ns_q;
   reg restart_look_borrow_q;
+  reg restart_look_early_q;
   reg [29:0] restart_look_ns_q;
   reg [2:0] restart_wait_q;  // walker has the restart armed and not yet entered
   reg [2:0] change_wait_q;  // walker still to be armed with the change
   reg [2:0] change_armed_q;  // walker has the change armed
   reg change_hold_borrow_q;
+  reg change_hold_early_q;
   reg [29:0] change_hold_ns_q;
   reg change_look_borrow_q;
+  reg change_look_early_q;
   reg [29:0] change_look_ns_q;
   reg [8:0] pending_holds_q;
   reg catching_q;
@@ -250,14 +266,68 @@ module jmm_tas_gate (
       look_behind_q <= 1'b0;
     end else begin
       look_behind_q <= csr_gate_enable && walk_active[LOOK] && walk_ev_valid[LOOK] && !park[LOOK] &&
-          !arm[LOOK] && !step &&
-          {time_prev_sec_q, time_prev_ns_q} >= {walk_ev_sec[LOOK], walk_ev_ns[LOOK]};
+          !arm[LOOK] && !step && (walk_ev_early[LOOK] ||
+          {time_prev_sec_q, time_prev_ns_q} >= {walk_ev_sec[LOOK], walk_ev_ns[LOOK]});
     end
   end
 
   always @(posedge clk) begin
     time_prev_sec_q <= tsu_time_sec;
     time_prev_ns_q  <= tsu_time_ns;
+  end
+
+  // GUARD BOUND
+  // While a change or restart time is computed, its list start lies no earlier than the time
+  // of the request, step or lag plus the guard, and the fit check may take that as a close.
+  // The first of these times is kept until the gate walker has compared the armed start with
+  // its next event, which takes up to five cycles after the arm while it works out an end.
+  reg         guard_valid_q;
+  reg  [ 4:0] guard_arm_q;  // gate walker armed in one of the last five cycles
+  reg  [ 1:0] guard_epoch_q;
+  reg  [29:0] guard_ns_q;
+  wire [29:0] guard_sum_ns;
+  wire        guard_sum_carry;
+  wire        guard_busy = need_change_q || need_restart_q || job_start || calc_busy || calc_done ||
+      change_go_q || change_defer_q || arm[GATE] || guard_arm_q != 5'd0;
+
+  jmm_tas_add_ns #(
+      .STAGES(0)
+  ) u_guard (
+      .clk    (clk),
+      .time_ns(tsu_time_ns),
+      .offset (JMM_GATE_GUARD_NS[30:0]),
+      .sum_ns (guard_sum_ns),
+      .carry  (guard_sum_carry)
+  );
+
+  wire guard_set = step ? (tas_gate_running || tas_gate_pending || request) :
+      ((request || lag_restart) && !guard_valid_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_valid_q <= 1'b0;
+      guard_arm_q   <= 5'd0;
+    end else begin
+      guard_arm_q <= {guard_arm_q[3:0], arm[GATE]};
+      if (!csr_gate_enable) guard_valid_q <= 1'b0;
+      else if (guard_set) guard_valid_q <= 1'b1;
+      else if (!guard_busy) guard_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (guard_set) begin
+      guard_epoch_q <= tsu_time_sec[1:0] + {1'b0, guard_sum_carry};
+      guard_ns_q    <= guard_sum_ns;
+    end
+  end
+
+  // A close that the lookahead walker offers reaches the queue's distance four cycles later,
+  // so the walker must have been ahead for that long before the queue is used.
+  reg [2:0] look_ahead_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) look_ahead_q <= 3'b000;
+    else look_ahead_q <= {look_ahead_q[1:0], walk_ahead[LOOK]};
   end
 
   // Holds of the new list that the hold walker has entered when the gate walker switches
@@ -338,8 +408,10 @@ module jmm_tas_gate (
         restart_sec_q         <= calc_sec;
         restart_ns_q          <= calc_ns;
         restart_hold_borrow_q <= calc_hold_borrow;
+        restart_hold_early_q  <= calc_hold_early;
         restart_hold_ns_q     <= calc_hold_ns;
         restart_look_borrow_q <= calc_look_borrow;
+        restart_look_early_q  <= calc_look_early;
         restart_look_ns_q     <= calc_look_ns;
         if (change_defer_q) begin
           change_defer_q <= 1'b0;
@@ -368,8 +440,10 @@ module jmm_tas_gate (
         tas_gate_change_error <= change_is_request_q && request_error;
         change_is_request_q   <= 1'b0;
         change_hold_borrow_q  <= calc_hold_borrow;
+        change_hold_early_q   <= calc_hold_early;
         change_hold_ns_q      <= calc_hold_ns;
         change_look_borrow_q  <= calc_look_borrow;
+        change_look_early_q   <= calc_look_early;
         change_look_ns_q      <= calc_look_ns;
         if (need_restart_q) change_defer_q <= 1'b1;
         else change_go_q <= 1'b1;
@@ -470,7 +544,7 @@ module jmm_tas_gate (
       end
 
       // LOOKAHEAD CATCHING UP
-      if (walk_ahead[LOOK]) catching_q <= 1'b0;
+      if (walk_ahead[LOOK] && look_ahead_q == 3'b111) catching_q <= 1'b0;
       if (arm[LOOK] || park[LOOK] || look_behind_q) catching_q <= 1'b1;
 
       // LAG RESTART
@@ -565,6 +639,11 @@ module jmm_tas_gate (
   assign change_shifted[HOLD]  = {change_hold_borrow_q, change_hold_ns_q};
   assign change_shifted[LOOK]  = {change_look_borrow_q, change_look_ns_q};
 
+  // The gate walker's start lies at least the guard after time zero
+  assign arm_early[GATE] = 1'b0;
+  assign arm_early[HOLD] = arm_change_q[HOLD] ? change_hold_early_q : restart_hold_early_q;
+  assign arm_early[LOOK] = arm_change_q[LOOK] ? change_look_early_q : restart_look_early_q;
+
   genvar a;
   generate
     for (a = 0; a < 3; a = a + 1) begin : g_arm_time
@@ -605,9 +684,17 @@ module jmm_tas_gate (
       .gate_ev_valid   (walk_ev_valid[GATE]),
       .gate_ev_sec     (walk_ev_sec[GATE]),
       .gate_ev_ns      (walk_ev_ns[GATE]),
+      .gate_active     (walk_active[GATE]),
+      .guard_valid     (guard_valid_q),
+      .guard_epoch     (guard_epoch_q),
+      .guard_ns        (guard_ns_q),
+      .look_start      (walk_start[LOOK]),
       .fit_none        (fit_none),
       .fit_dist        (fit_dist),
-      .fit_min         (fit_min)
+      .fit_min         (fit_min),
+      .guard_on        (guard_on),
+      .guard_dist_q    (guard_dist),
+      .guard_min       (guard_min)
   );
 
   // OUTPUTS

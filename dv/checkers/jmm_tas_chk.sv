@@ -354,6 +354,7 @@ module jmm_tas_gate_chk (
     input logic        tsu_time_step,
     input logic [47:0] walk_ev_sec     [0:2],
     input logic [29:0] walk_ev_ns      [0:2],
+    input logic [ 2:0] walk_ev_early,
     input logic [ 2:0] walk_ev_valid,
     input logic        catching_q,
 
@@ -374,6 +375,10 @@ module jmm_tas_gate_chk (
     // SOURCES OF THE ARMED START TIMES
     input logic [ 2:0] arm,
     input logic [ 2:0] arm_change_q,
+    input logic [47:0] arm_sec         [0:2],
+    input logic [29:0] arm_ns          [0:2],
+    input logic        guard_set,
+    input logic        guard_valid_q,
     input logic [47:0] calc_sec,
     input logic [29:0] calc_ns,
     input logic        calc_hold_borrow,
@@ -453,9 +458,11 @@ module jmm_tas_gate_chk (
   logic   [1:0] lag_check_q;
   longint       lag_q       [0:1];
 
+  // An event before time zero has seconds of all ones, read as -1.
   function automatic longint lag_of(int w);
-    return (longint'(tsu_time_sec) - longint'(walk_ev_sec[w])) * 1_000_000_000 +
-        longint'(tsu_time_ns) - longint'(walk_ev_ns[w]);
+    longint event_sec = walk_ev_early[w] ? -1 : longint'(walk_ev_sec[w]);
+    return (longint'(tsu_time_sec) - event_sec) * 1_000_000_000 + longint'(tsu_time_ns) -
+        longint'(walk_ev_ns[w]);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -597,6 +604,25 @@ module jmm_tas_gate_chk (
   ))
   else $error("change time changed before a walker took it");
 
+  // GUARD BOUND
+  // The fit check takes the request, step or lag time plus the guard as a close while a list
+  // start is computed, so no start armed meanwhile may come earlier.
+  logic [77:0] guard_base_q;
+  always_ff @(posedge clk) begin
+    if (guard_set) guard_base_q <= {tsu_time_sec, tsu_time_ns};
+  end
+
+  function automatic longint whole_ns(input logic [47:0] sec, input logic [29:0] ns);
+    return longint'(sec) * 1_000_000_000 + longint'(ns);
+  endfunction
+
+  a_guard_not_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arm[GATE] && guard_valid_q && csr_gate_enable |->
+      whole_ns(arm_sec[GATE], arm_ns[GATE]) >=
+      whole_ns(guard_base_q[77:30], guard_base_q[29:0]) + JMM_GATE_GUARD_NS)
+  else $error("gate walker armed with a start before the guard bound");
+
 endmodule
 
 // Assertions on the times a walker keeps with one bit of their seconds
@@ -621,7 +647,12 @@ module jmm_tas_walker_chk (
     input logic        after_valid_q,
     input logic [ 1:0] after_kind_q,
     input logic [47:0] known_sec,
-    input logic [29:0] known_ns
+    input logic [29:0] known_ns,
+    input logic        walk_ev_valid,
+    input logic        walk_ev_early,
+    input logic        sw_valid_q,
+    input logic        sw_early_q,
+    input logic [47:0] sw_sec_q
 );
 
   localparam logic [2:0] PH_IDLE = 3'd0;
@@ -668,6 +699,18 @@ module jmm_tas_walker_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     hit && after_valid_q && after_kind_q != NEXT_START |-> {known_sec, known_ns} == after_whole_q)
   else $error("event after the next no longer within a second after the next event");
+
+  // START BEFORE TIME ZERO
+  // Such a time keeps seconds of all ones, which its flag orders before every time.
+  a_early_event_sec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_ev_valid && walk_ev_early |-> walk_ev_sec == '1)
+  else $error("event before time zero with seconds %0d", walk_ev_sec);
+
+  a_early_start_sec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sw_valid_q && sw_early_q |-> sw_sec_q == '1)
+  else $error("start before time zero with seconds %0d", sw_sec_q);
 
 endmodule
 
