@@ -25,6 +25,7 @@ localparam int WORD_OCTETS = 32;
 localparam int BUFFER_WORDS = 256;
 localparam int TX_FIFO_FRAMES = 32;
 localparam int RX_BUFFER_FRAMES = 126;
+localparam int DECISIONS_AHEAD = 4;  // passed frames taken by host receive, the one leaving included
 localparam int FREE_CYCLES = 4;  // words free after the last beat has left
 localparam int GAPLESS_MIN_LENGTH = 33;  // shortest frame taken without gaps
 localparam int STREAMS = 64;

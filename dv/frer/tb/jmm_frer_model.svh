@@ -728,26 +728,30 @@ class jmm_frer_model;
 
   // BUFFER OCCUPANCY
   // A frame holds its words from its first beat. A passed frame keeps them
-  // until its last beat on host receive. A discarded one is skipped once
-  // host receive has taken every earlier decision, which may be while the
-  // nearest passed frame ahead of it is still leaving when that frame came
-  // from the other port. A passed frame's decision is taken by its first
-  // beat on host receive, and a stripped one may be taken while the passed
-  // frame ahead of it still leaves. Words are free at most FREE_CYCLES after
-  // these points. A frame dropped at the port may hold words until
-  // FREE_CYCLES after its last beat. Counts the words and frames of a port
-  // that are certainly in use at a cycle and those that may be.
+  // until its last beat on host receive. Host receive takes decisions in
+  // issue order, those of up to DECISIONS_AHEAD passed frames with the one
+  // leaving, and skips a discarded frame once every earlier decision is
+  // taken. A discarded frame is therefore held at least until the passed
+  // frame DECISIONS_AHEAD + 1 places ahead of it has left, and at most one
+  // cycle per discarded frame after the nearest passed frame ahead of it was
+  // taken. A passed frame is taken by its first beat on host receive, or
+  // once the passed frame DECISIONS_AHEAD places ahead of it has left and
+  // its own decision is made. Words are free at most FREE_CYCLES after these
+  // points. A frame dropped at the port may hold words until FREE_CYCLES
+  // after its last beat. Counts the words and frames of a port that are
+  // certainly in use at a cycle and those that may be.
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
 
   function void occupancy(int port, longint at, output int sure_words, output int maybe_words,
                           output int sure_frames, output int maybe_frames);
     longint next_pass_sent[] = new[decisions.size()];
     longint following = NEVER;
-    longint ahead[3] = '{-1, -1, -1};  // last beats of the nearest certain passed frames ahead
-    int ahead_port = -1;
-    bit ahead_stripped;
+    longint ahead[DECISIONS_AHEAD+1];  // last beats of the nearest certain passed frames ahead
+    longint any_ahead[DECISIONS_AHEAD];  // the same of every passed frame that may be there
     longint taken_by = -1;  // every decision so far taken, NEVER when not known
     int skipped = 0;  // discarded frames since the last passed one
+    foreach (ahead[k]) ahead[k] = -1;
+    foreach (any_ahead[k]) any_ahead[k] = -1;
     sure_words = 0;
     maybe_words = 0;
     sure_frames = 0;
@@ -759,21 +763,30 @@ class jmm_frer_model;
     foreach (decisions[i]) begin
       jmm_frer_decision d = decisions[i];
       longint sure_until, maybe_until;
+      longint last_beat = d.sent >= 0 ? d.sent : NEVER;
       if (d.pass) begin
-        sure_until = d.uncertain ? -1 : d.sent >= 0 ? d.sent : NEVER;
+        sure_until = d.uncertain ? -1 : last_beat;
         maybe_until = d.sent >= 0 ? d.sent + FREE_CYCLES : NEVER;
-        if (!d.uncertain) begin
-          ahead[2] = ahead[1];
-          ahead[1] = ahead[0];
-          if (ahead[0] != NEVER) ahead[0] = d.sent >= 0 ? d.sent : NEVER;
-          ahead_port = d.port;
-          ahead_stripped = d.stripped;
+
+        // Latest cycle of its decision
+        if (taken_by == NEVER || any_ahead[DECISIONS_AHEAD-1] == NEVER) taken_by = NEVER;
+        else begin
+          taken_by = taken_by + skipped + 1;
+          if (taken_by <= any_ahead[DECISIONS_AHEAD-1]) taken_by = any_ahead[DECISIONS_AHEAD-1] + 1;
+          if (taken_by < d.decision_by) taken_by = d.decision_by;
         end
-        taken_by = d.presented >= 0 ? d.presented : d.sent >= 0 ? d.sent : NEVER;
+        if (d.presented >= 0 && d.presented < taken_by) taken_by = d.presented;
+        else if (d.sent >= 0 && d.sent < taken_by) taken_by = d.sent;
         skipped = 0;
+
+        for (int k = DECISIONS_AHEAD - 1; k > 0; k--) any_ahead[k] = any_ahead[k-1];
+        any_ahead[0] = last_beat;
+        if (!d.uncertain) begin
+          for (int k = DECISIONS_AHEAD; k > 0; k--) ahead[k] = ahead[k-1];
+          ahead[0] = last_beat;
+        end
       end else begin
-        longint held = ahead_port < 0 ? -1 : d.port == ahead_port ? ahead[0] :
-            ahead_stripped ? ahead[2] : ahead[1];
+        longint held = ahead[DECISIONS_AHEAD];
         skipped++;
         sure_until = d.uncertain ? -1 : d.committed > held ? d.committed : held;
         maybe_until = taken_by == NEVER ? NEVER : taken_by + skipped;

@@ -32,7 +32,8 @@ class jmm_frer_model_cases extends jmm_frer_recovery_tests;
       "frer_issue_phase_sweep": issue_phase_sweep();
       "frer_order_late_descriptor_a": order_late_descriptor_a();
       "frer_apb_wait_under_traffic": apb_wait_under_traffic();
-      "frer_dec_fifo_host_stall": dec_fifo_host_stall();
+      "frer_dec_fifo_host_stall": dec_fifo_host_stall(0);
+      "frer_dec_fifo_host_stall_duplicates": dec_fifo_host_stall(1);
       default: env.fail($sformatf("no model case named %s", name));
     endcase
   endtask
@@ -556,85 +557,92 @@ class jmm_frer_model_cases extends jmm_frer_recovery_tests;
   // is stalled, so each buffer commits 126 and drops the rest as overflows.
   // The decision queue then holds 252 decisions. The streams' counters are
   // read before the stall ends, so every committed frame must have been
-  // operated. In the second round B carries duplicates of A's frames, which
-  // are discarded, between frames of its own stream.
+  // operated. In round 1 (the duplicates test) B carries duplicates of A's
+  // frames, which are discarded, between frames of its own stream.
   localparam int STALL_FRAMES = 140;
   localparam int STALL_SLOT = 11;  // 64 octets at line rate
 
-  task dec_fifo_host_stall();
+  task dec_fifo_host_stall(int round);
     jmm_frer_net_stream vector, match;
+    longint start;
+    int host_before;
+    int base_a = round == 0 ? 0 : RX_BUFFER_FRAMES;
+    int passed_a = 0, passed_b = 0, duplicates = 0;
+    int extra_b;
+    bit [31:0] overflow_a, overflow_b;
+    bit [31:0] before_a, before_b;
+    int model_before_b;
+    string what = $sformatf("round %0d with the host stalled", round);
     add_stream(vector, 20, env.cfg0_value(1, .history(32)));
     add_stream(match, 21, env.cfg0_value(1, .match_algorithm(1)));
     uses_match[21] = 1;
     env.model.overflow_mode = jmm_frer_model::OVERFLOW_EXACT;
 
-    for (int round = 0; round < 2; round++) begin
-      longint start;
-      int host_before;
-      int base_a = round == 0 ? 0 : RX_BUFFER_FRAMES;
-      int passed_a = 0, passed_b = 0, duplicates = 0;
-      int extra_b;
-      bit [31:0] overflow_a, overflow_b;
-      bit [31:0] before_a, before_b;
-      string what = $sformatf("round %0d with the host stalled", round);
-      env.read(REG_COUNTER_BASE + 4 * CNT_RXA_OVERFLOW, before_a);
-      env.read(REG_COUNTER_BASE + 4 * rx_counter(PORT_B, CNT_RXA_OVERFLOW), before_b);
-      env.ind_op(20, SEL_COUNTER, IND_CLEAR);
-      env.ind_op(21, SEL_COUNTER, IND_CLEAR);
-      env.hrx.stalled = 1;
-      env.cycles(8);
-      host_before = env.hrx.frames;
-      start = cycle_now() + 20;
+    env.read(REG_COUNTER_BASE + 4 * CNT_RXA_OVERFLOW, before_a);
+    env.read(REG_COUNTER_BASE + 4 * rx_counter(PORT_B, CNT_RXA_OVERFLOW), before_b);
+    env.ind_op(20, SEL_COUNTER, IND_CLEAR);
+    env.ind_op(21, SEL_COUNTER, IND_CLEAR);
+    env.model.catch_up();
+    model_before_b = env.model.counters[rx_counter(PORT_B, CNT_RXA_OVERFLOW)];
+    env.hrx.stalled = 1;
+    env.cycles(8);
+    host_before = env.hrx.frames;
+    start = cycle_now() + 20;
 
-      for (int k = 0; k < STALL_FRAMES; k++) begin
-        longint first = start + k * STALL_SLOT;
-        bit duplicate = round == 1 && k % 2 == 0;
-        jmm_frer_frame a = stream_frame(vector, base_a + k, 64, 1, "");
-        jmm_frer_frame b = duplicate ? stream_frame(vector, base_a + k, 64, 1, "") :
-            stream_frame(match, 1000 * round + k, 64, 1, "");
-        a.start_cycle = first;
-        b.start_cycle = first + (duplicate ? k % 4 : 3);
-        a.what = $sformatf("%s, A frame %0d", what, k);
-        b.what = $sformatf("%s, B frame %0d", what, k);
-        env.rx_send(PORT_A, a);
-        env.rx_send(PORT_B, b);
-        if (k < RX_BUFFER_FRAMES) begin
-          if (operate(20, base_a + k)) passed_a++;
-          if (duplicate) begin
-            if (!operate(20, base_a + k)) duplicates++;
-          end else if (operate(21, 1000 * round + k)) passed_b++;
-        end
+    for (int k = 0; k < STALL_FRAMES; k++) begin
+      longint first = start + k * STALL_SLOT;
+      bit duplicate = round == 1 && k % 2 == 0;
+      jmm_frer_frame a = stream_frame(vector, base_a + k, 64, 1, "");
+      jmm_frer_frame b = duplicate ? stream_frame(vector, base_a + k, 64, 1, "") :
+          stream_frame(match, 1000 * round + k, 64, 1, "");
+      a.start_cycle = first;
+      b.start_cycle = first + (duplicate ? k % 4 : 3);
+      a.what = $sformatf("%s, A frame %0d", what, k);
+      b.what = $sformatf("%s, B frame %0d", what, k);
+      env.rx_send(PORT_A, a);
+      env.rx_send(PORT_B, b);
+      if (k < RX_BUFFER_FRAMES) begin
+        if (operate(20, base_a + k)) passed_a++;
+        if (duplicate) begin
+          if (!operate(20, base_a + k)) duplicates++;
+        end else if (operate(21, 1000 * round + k)) passed_b++;
       end
-
-      env.drain_stimulus(STALL_FRAMES * STALL_SLOT + 1000);
-      env.cycles(200);
-      check(env.hrx.frames == host_before, {what, ": host receive delivered while stalled"});
-      env.read(REG_COUNTER_BASE + 4 * CNT_RXA_OVERFLOW, overflow_a);
-      env.read(REG_COUNTER_BASE + 4 * rx_counter(PORT_B, CNT_RXA_OVERFLOW), overflow_b);
-      overflow_a -= before_a;
-      overflow_b -= before_b;
-
-      // A's first frame is stalled at the head of host receive. B's first
-      // duplicate right behind it may be skipped while A's frame is still
-      // leaving, which frees one frame of B's buffer, so B may commit one
-      // frame more in the second round. That frame's number was dropped on A
-      // and passes.
-      extra_b = STALL_FRAMES - RX_BUFFER_FRAMES - int'(overflow_b);
-      if (overflow_a != STALL_FRAMES - RX_BUFFER_FRAMES || extra_b < 0 || extra_b > round)
-        env.fail($sformatf("%s: overflows A %0d and B %0d, expected %0d each%s", what, overflow_a,
-                           overflow_b, STALL_FRAMES - RX_BUFFER_FRAMES,
-                           round ? ", or one fewer on B" : ""));
-      else if (extra_b == 1 && operate(20, base_a + RX_BUFFER_FRAMES)) passed_a++;
-      expect_word(20, SEL_COUNTER + rcv_t::PASSED, ALL_BITS, passed_a, {what, ", stream 20 PASSED"});
-      expect_word(20, SEL_COUNTER + rcv_t::DISCARDED, ALL_BITS, duplicates,
-                  {what, ", stream 20 DISCARDED"});
-      expect_word(21, SEL_COUNTER + rcv_t::PASSED, ALL_BITS, passed_b, {what, ", stream 21 PASSED"});
-      env.check_counters(what);
-      $display("STALL %s: %0d and %0d frames passed, %0d duplicates discarded, overflows %0d and %0d",
-               what, passed_a, passed_b, duplicates, overflow_a, overflow_b);
-      env.hrx.stalled = 0;
-      settle({what, ", after the stall"}, '{20, 21});
     end
+
+    env.drain_stimulus(STALL_FRAMES * STALL_SLOT + 1000);
+    env.cycles(200);
+    check(env.hrx.frames == host_before, {what, ": host receive delivered while stalled"});
+    env.read(REG_COUNTER_BASE + 4 * CNT_RXA_OVERFLOW, overflow_a);
+    env.read(REG_COUNTER_BASE + 4 * rx_counter(PORT_B, CNT_RXA_OVERFLOW), overflow_b);
+    overflow_a -= before_a;
+    overflow_b -= before_b;
+
+    // A's first frame is stalled at the head of host receive. B's
+    // duplicates with at most DECISIONS_AHEAD passed frames ahead are
+    // skipped while A's frame is still leaving, so B commits as many
+    // frames more, as the model counts them. Those frames' numbers were
+    // dropped on A and pass.
+    env.model.catch_up();
+    extra_b = STALL_FRAMES - RX_BUFFER_FRAMES -
+        (env.model.counters[rx_counter(PORT_B, CNT_RXA_OVERFLOW)] - model_before_b);
+    if (overflow_a != STALL_FRAMES - RX_BUFFER_FRAMES ||
+        overflow_b != STALL_FRAMES - RX_BUFFER_FRAMES - extra_b)
+      env.fail($sformatf("%s: overflows A %0d and B %0d, expected %0d and %0d", what, overflow_a,
+                         overflow_b, STALL_FRAMES - RX_BUFFER_FRAMES,
+                         STALL_FRAMES - RX_BUFFER_FRAMES - extra_b));
+    for (int k = RX_BUFFER_FRAMES; k < RX_BUFFER_FRAMES + extra_b; k++)
+      if (round == 1 && k % 2 == 0) begin
+        if (operate(20, base_a + k)) passed_a++;
+      end else if (operate(21, 1000 * round + k)) passed_b++;
+    expect_word(20, SEL_COUNTER + rcv_t::PASSED, ALL_BITS, passed_a, {what, ", stream 20 PASSED"});
+    expect_word(20, SEL_COUNTER + rcv_t::DISCARDED, ALL_BITS, duplicates,
+                {what, ", stream 20 DISCARDED"});
+    expect_word(21, SEL_COUNTER + rcv_t::PASSED, ALL_BITS, passed_b, {what, ", stream 21 PASSED"});
+    env.check_counters(what);
+    $display("STALL %s: %0d and %0d frames passed, %0d duplicates discarded, overflows %0d and %0d",
+             what, passed_a, passed_b, duplicates, overflow_a, overflow_b);
+    env.hrx.stalled = 0;
+    settle({what, ", after the stall"}, '{20, 21});
     env.model.overflow_mode = jmm_frer_model::OVERFLOW_NONE;
   endtask
 endclass

@@ -1213,19 +1213,24 @@ class jmm_frer_tests;
   // RECEIVE BUFFER FRAME LIMIT
   // Host receive takes nothing while stream 7 arrives on both paths, one
   // word a frame. Port A's copies pass and port B's are discarded. Port A's
-  // sequence 0 heads host receive, so port B's sequence 0 is skipped at its
-  // decision, and every later copy of port B waits behind a passed frame of
-  // port A that cannot be taken. Each buffer then holds 126 frames and drops
-  // the next ones as overflows, with most of its words free. Both buffers
-  // full hold 252 decisions, so every committed frame is operated, software
-  // operations complete within their bound and the millisecond ticks reset
-  // the stream. Once one frame has left, port A takes one more frame in its
-  // place.
+  // sequence 0 heads host receive, and host receive takes the decisions of
+  // DECISIONS_AHEAD passed frames with it, so port B's copies of sequence 0
+  // to 3 are skipped and every later one waits behind a passed frame of port
+  // A that cannot be taken. Port A then holds 126 frames and drops the rest
+  // as overflows. Port B takes the copies of the sequences that port A
+  // dropped, which now pass, until it too holds 126 frames, and drops the
+  // rest. Both buffers full hold 252 decisions, so every committed frame is
+  // operated, software operations complete within their bound and the
+  // millisecond ticks reset the stream. Once one frame has left, the next
+  // passed frame's decision is taken and port B's copy of sequence 4 is
+  // skipped, so each port takes one more frame.
   task rx_frame_cap();
     bit [31:0] value;
     bit [31:0] resets;
     jmm_frer_frame f;
-    int extra = 2;
+    int extra = DECISIONS_AHEAD + 2;
+    int expect_frames[2] = '{RX_BUFFER_FRAMES, RX_BUFFER_FRAMES + DECISIONS_AHEAD};
+    int expect_overflows[2] = '{extra, extra - DECISIONS_AHEAD};
     env.watchdog_limit = 1_500_000;
     env.sid_write(7, station(7), 0, 1, 0, 1);
     env.stream_config(7, env.cfg0_value(1, .history(32), .reset_ms(2)));
@@ -1242,8 +1247,8 @@ class jmm_frer_tests;
     env.model.catch_up();
     check(env.scoreboard.matched[OUT_HOST] == 0, "rx_frame_cap: host receive delivered while stalled");
     for (int p = 0; p < 2; p++)
-      check(env.model.counters[rx_counter(p, CNT_RXA_OVERFLOW)] == extra - p &&
-            env.model.counters[rx_counter(p, CNT_RXA_FRAME)] == RX_BUFFER_FRAMES + p,
+      check(env.model.counters[rx_counter(p, CNT_RXA_FRAME)] == expect_frames[p] &&
+            env.model.counters[rx_counter(p, CNT_RXA_OVERFLOW)] == expect_overflows[p],
             $sformatf("rx_frame_cap: model expects %0d frames and %0d overflows on port %s",
                       env.model.counters[rx_counter(p, CNT_RXA_FRAME)],
                       env.model.counters[rx_counter(p, CNT_RXA_OVERFLOW)], port_name(p)));
@@ -1268,11 +1273,18 @@ class jmm_frer_tests;
     env.hrx.frames_before_stall = 1;
     env.hrx.stalled = 0;
     while (env.hrx.frames == 0) env.cycles(1);
-    f = any_frame(24, "in the place of the frame that left");
-    f.start_cycle = env.hrx.last_end + FREE_CYCLES + 1;
-    env.rx_send(PORT_A, f);
+    for (int p = 0; p < 2; p++) begin
+      f = any_frame(24, "in the place of a frame that left or was skipped");
+      f.start_cycle = env.hrx.last_end + FREE_CYCLES + 1;
+      env.rx_send(p, f);
+    end
     env.drain_stimulus();
     env.cycles(100);
+    env.model.catch_up();
+    for (int p = 0; p < 2; p++)
+      check(env.model.counters[rx_counter(p, CNT_RXA_FRAME)] == expect_frames[p] + 1,
+            $sformatf("rx_frame_cap: model expects %0d frames on port %s after one left",
+                      env.model.counters[rx_counter(p, CNT_RXA_FRAME)], port_name(p)));
     env.check_counters("one frame left");
     env.hrx.frames_before_stall = -1;
     env.hrx.stalled = 0;
@@ -1324,17 +1336,18 @@ class jmm_frer_tests;
   endtask
 
   // DISCARDED FRAMES IN THE BUFFER
-  // A discarded frame is skipped at its decision, possibly while the passed
-  // frame ahead of it still leaves when that one came from the other port.
-  // Port B's frame of stream 7 is at the head of a stalled host receive.
-  // Behind it port A's three duplicates of it are skipped, so port A then
-  // takes four plain frames of 63 words and one of 4 words, 256 words in
-  // all, and one word more overflows. Once two frames have left, 63 words
-  // are free FREE_CYCLES after the second one's last beat. A duplicate of 63
-  // words taken there waits behind port A's passed frames and keeps its
-  // words, so one word more overflows again.
-  task rx_discard_words();
-    jmm_frer_frame f;
+  // Host receive skips a discarded frame as soon as every earlier decision
+  // is taken, possibly while a passed frame ahead of it still leaves. Port
+  // B's frame of stream 7 is at the head of a stalled host receive. Behind
+  // it port A's three duplicates of it are skipped, so port A then takes
+  // four plain frames of 63 words and one of 4 words, 256 words in all, and
+  // one word more overflows. With own_port set, two frames then leave and
+  // host receive stalls again with port A's second plain frame leaving. A
+  // duplicate of 63 words taken in the freed words is skipped once its
+  // decision is made, because only four passed frames are ahead of it, so a
+  // frame sent after the decision bound fits.
+  task rx_discard_words(bit own_port);
+    jmm_frer_frame f, over;
     env.sid_write(7, station(7), 0, 1, 0, 1);
     env.stream_config(7, env.cfg0_value(1, .history(32)));
     env.model.overflow_mode = jmm_frer_model::OVERFLOW_EXACT;
@@ -1356,21 +1369,25 @@ class jmm_frer_tests;
                     env.model.counters[CNT_RXA_FRAME], env.model.counters[CNT_RXA_OVERFLOW]));
     env.check_counters("port A buffer full");
 
-    // Behind a passed frame of the same port
-    env.hrx.frames_before_stall = 2;
-    env.hrx.stalled = 0;
-    while (env.hrx.frames < 2) env.cycles(1);
-    f = frame_to(MAX_LENGTH, station(7), -1, 1, "stream 7 duplicate in freed words, 63 words");
-    f.start_cycle = env.hrx.last_end + FREE_CYCLES + 1;
-    env.rx_send(PORT_A, f);
-    env.rx_send(PORT_A, any_frame(MIN_LENGTH, "one word over again"));
-    env.drain_stimulus();
-    env.cycles(100);
-    env.model.catch_up();
-    check(env.model.counters[CNT_RXA_OVERFLOW] == 2 && env.model.counters[CNT_RXA_FRAME] == 9,
-          $sformatf("rx_discard_words: model expects %0d frames and %0d overflows on port A",
-                    env.model.counters[CNT_RXA_FRAME], env.model.counters[CNT_RXA_OVERFLOW]));
-    env.check_counters("duplicate behind a passed frame of its port");
+    // Behind passed frames of the same port
+    if (own_port) begin
+      env.hrx.frames_before_stall = 2;
+      env.hrx.stalled = 0;
+      while (env.hrx.frames < 2) env.cycles(1);
+      f = frame_to(MAX_LENGTH, station(7), -1, 1, "stream 7 duplicate in freed words, 63 words");
+      f.start_cycle = env.hrx.last_end + FREE_CYCLES + 1;
+      over = any_frame(MIN_LENGTH, "after the duplicate's decision");
+      over.start_cycle = f.start_cycle + f.beats() + DECISION_CYCLES + FREE_CYCLES;
+      env.rx_send(PORT_A, f);
+      env.rx_send(PORT_A, over);
+      env.drain_stimulus();
+      env.cycles(100);
+      env.model.catch_up();
+      check(env.model.counters[CNT_RXA_OVERFLOW] == 1 && env.model.counters[CNT_RXA_FRAME] == 10,
+            $sformatf("rx_discard_words: model expects %0d frames and %0d overflows on port A",
+                      env.model.counters[CNT_RXA_FRAME], env.model.counters[CNT_RXA_OVERFLOW]));
+      env.check_counters("duplicate behind passed frames of its port");
+    end
     env.hrx.frames_before_stall = -1;
     env.hrx.stalled = 0;
     env.drain(20_000, "buffered frames");
