@@ -12,18 +12,18 @@ package jmm_frer_tb_pkg;
     return longint'($floor(($realtime - FIRST_EDGE_NS) / CLOCK_PERIOD_NS + 0.001));
   endfunction
 
-  // The first failure is printed as the result line, because one simulator
-  // stops at the first $error.
+  // Every failure is printed as a result line and the test goes on, so the
+  // runner sees each one. $error is not used here, because one simulator
+  // stops at the first.
   class jmm_frer_report;
     static string test_name;
     static bit    failed;
     static int    errors;
 
     static function void fail(string text);
-      if (!failed) $display("TEST %s FAILED: %s", test_name, text);
+      $display("TEST %s FAILED: %s", test_name, text);
       failed = 1;
       errors++;
-      $error("%s", text);
     endfunction
   endclass
 

@@ -243,8 +243,9 @@ module tb_frer;
       default: jmm_frer_report::fail($sformatf("no test named %s", test_name));
     endcase
 
-    if (!jmm_frer_report::failed) env.finish();
+    env.finish();
     if (!jmm_frer_report::failed) $display("TEST %s PASSED", test_name);
+    else $display("TEST %s ENDED: %0d checks failed", test_name, jmm_frer_report::errors);
     $finish;
   end
 endmodule
