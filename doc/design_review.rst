@@ -468,7 +468,7 @@ changes (FR-8 to FR-17). Every fix below is in the specification.
      - Each receive buffer holds at most 126 frames, so both together never
        exceed the decision queue and operations never wait on the host.
      - ``rcv_tick_host_stall``
-     - ``rcv_tick_host_stall``, ``frer_dec_fifo_host_stall``, ``rx_frame_cap`` (known issue on port B)
+     - ``rcv_tick_host_stall``, ``frer_dec_fifo_host_stall``, ``rx_frame_cap``
    * - FR-11
      - 14-octet frames at line rate on both ports and back-to-back indirect
        reads need more than one operation every two cycles, so ticks never

@@ -139,14 +139,6 @@ Failing tests and missed targets
   more than the one cycle per tagged frame that the specification allows, in
   13,591 cycles. Host lookups wait behind the port lookups. The same host
   frames without receive traffic stay within the allowance.
-* ``rx_frame_cap``: with host receive stalled inside a passed frame of port
-  A, port B, whose frames are all discarded, commits 128 frames where the
-  testbench expects 127 and an overflow. Host receive takes decisions ahead
-  of the frame it is sending, so discards behind a later passed frame of
-  port A are skipped early. The specification says a discard can be skipped
-  while an earlier passed frame of the other port is still leaving, but not
-  how many passed frames host receive may take ahead, so the test and the
-  design read it differently.
 
 Mutants
 ~~~~~~~
@@ -186,5 +178,12 @@ Not done
   detection, tagless frames, versions, strip, field selects, the software
   spacing, reset and more than three events (protocol model notes). It was
   written while the RTL was written, not before it.
+* The testbench's model reads two points of Receive buffers in one way
+  where the text allows another. A passed frame counts against the
+  126-frame limit until host receive has taken its last beat, and the
+  three words a buffer reads ahead of a stalled host are counted in the
+  order host receive takes them, across both buffers. Read per buffer, the
+  ahead reads would let port B skip more discards in
+  ``frer_dec_fifo_host_stall`` than the design does.
 * Only seed 1 of the block's tests runs in CI. Other seeds were run by hand
   on some tests while they were written.

@@ -27,6 +27,8 @@ localparam int TX_FIFO_FRAMES = 32;
 localparam int RX_BUFFER_FRAMES = 126;
 localparam int DECISIONS_AHEAD = 4;  // passed frames taken by host receive, the one leaving included
 localparam int FREE_CYCLES = 4;  // words free after the last beat has left
+localparam int READ_AHEAD_WORDS = 3;  // words a buffer reads ahead of a stalled host
+localparam int RETURN_WAIT_FRAMES = 8;  // frames of a port waiting to give words back that stop a skip
 localparam int GAPLESS_MIN_LENGTH = 33;  // shortest frame taken without gaps
 localparam int STREAMS = 64;
 

@@ -727,46 +727,62 @@ class jmm_frer_model;
   endfunction
 
   // BUFFER OCCUPANCY
-  // A frame holds its words from its first beat. A passed frame keeps them
-  // until its last beat on host receive. Host receive takes decisions in
-  // issue order, those of up to DECISIONS_AHEAD passed frames with the one
-  // leaving, and skips a discarded frame once every earlier decision is
-  // taken. A discarded frame is therefore held at least until the passed
-  // frame DECISIONS_AHEAD + 1 places ahead of it has left, and at most one
-  // cycle per discarded frame after the nearest passed frame ahead of it was
-  // taken. A passed frame is taken by its first beat on host receive, or
-  // once the passed frame DECISIONS_AHEAD places ahead of it has left and
-  // its own decision is made. Words are free at most FREE_CYCLES after these
-  // points. A frame dropped at the port may hold words until FREE_CYCLES
-  // after its last beat. Counts the words and frames of a port that are
-  // certainly in use at a cycle and those that may be.
+  // Host receive takes decisions in issue order, those of up to
+  // DECISIONS_AHEAD passed frames with the one leaving. A discarded frame is
+  // skipped once every earlier decision is taken, its buffer has read every
+  // word of the earlier passed frames of its port, and fewer than
+  // RETURN_WAIT_FRAMES frames of its port wait to give their words back. The
+  // buffers read at most READ_AHEAD_WORDS words ahead of host receive, in
+  // the order host receive takes them. A frame counts against the frame
+  // limit from its commit until it is skipped or host receive has taken its
+  // last beat. It holds its words from its first beat until it gives them
+  // back, in commit order in each buffer, at most FREE_CYCLES after it was
+  // skipped or taken and one cycle after the frame of its port before it.
+  // A frame dropped at the port may hold words until FREE_CYCLES after its
+  // last beat. Every decision gets the earliest and latest cycles at which
+  // it leaves the frame count and gives its words back.
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
 
-  function void occupancy(int port, longint at, output int sure_words, output int maybe_words,
-                          output int sure_frames, output int maybe_frames);
-    longint next_pass_sent[] = new[decisions.size()];
+  static function longint later(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  function void release_bounds(output longint frame_lo[], output longint frame_hi[],
+                               output longint words_lo[], output longint words_hi[]);
+    int n = decisions.size();
+    longint next_pass_sent[] = new[n];
     longint following = NEVER;
     longint ahead[DECISIONS_AHEAD+1];  // last beats of the nearest certain passed frames ahead
     longint any_ahead[DECISIONS_AHEAD];  // the same of every passed frame that may be there
     longint taken_by = -1;  // every decision so far taken, NEVER when not known
     int skipped = 0;  // discarded frames since the last passed one
+    longint end_word[] = new[n];  // words of certain passed frames up to this one's end
+    int words_so_far = 0;
+    int cursor = 0;  // certain passed frame that holds the word READ_AHEAD_WORDS back
+    int last_pass[2] = '{-1, -1};  // last passed frame of the port that may be there
+    longint read_from[2] = '{-1, -1};  // earliest read of every certain passed word of the port
+    longint back_lo[2] = '{-1, -1};  // words of the port's last frame given back
+    longint back_hi[2] = '{-1, -1};
+    longint port_back_hi[2][$];  // latest give-back of each frame of the port, in commit order
+    frame_lo = new[n];
+    frame_hi = new[n];
+    words_lo = new[n];
+    words_hi = new[n];
     foreach (ahead[k]) ahead[k] = -1;
     foreach (any_ahead[k]) any_ahead[k] = -1;
-    sure_words = 0;
-    maybe_words = 0;
-    sure_frames = 0;
-    maybe_frames = 0;
-    for (int i = decisions.size() - 1; i >= 0; i--) begin
+    for (int i = n - 1; i >= 0; i--) begin
       next_pass_sent[i] = following;
       if (decisions[i].pass) following = decisions[i].sent >= 0 ? decisions[i].sent : NEVER;
     end
+
     foreach (decisions[i]) begin
       jmm_frer_decision d = decisions[i];
-      longint sure_until, maybe_until;
+      int p = d.port;
+      longint done_lo, done_hi;
       longint last_beat = d.sent >= 0 ? d.sent : NEVER;
       if (d.pass) begin
-        sure_until = d.uncertain ? -1 : last_beat;
-        maybe_until = d.sent >= 0 ? d.sent + FREE_CYCLES : NEVER;
+        done_lo = d.uncertain ? -1 : last_beat;
+        done_hi = last_beat;
 
         // Latest cycle of its decision
         if (taken_by == NEVER || any_ahead[DECISIONS_AHEAD-1] == NEVER) taken_by = NEVER;
@@ -784,26 +800,72 @@ class jmm_frer_model;
         if (!d.uncertain) begin
           for (int k = DECISIONS_AHEAD; k > 0; k--) ahead[k] = ahead[k-1];
           ahead[0] = last_beat;
+          words_so_far += d.words;
+          end_word[i] = words_so_far;
+
+          // Host receive has begun the frame that holds the word
+          // READ_AHEAD_WORDS before this frame's last one.
+          while (cursor < i && (!decisions[cursor].pass || decisions[cursor].uncertain ||
+                                end_word[cursor] <= words_so_far - READ_AHEAD_WORDS - 1))
+            cursor++;
+          if (words_so_far <= READ_AHEAD_WORDS) read_from[p] = -1;
+          else read_from[p] = decisions[cursor].presented >= 0 ? decisions[cursor].presented :
+              decisions[cursor].sent >= 0 ? decisions[cursor].sent : NEVER;
         end
+        last_pass[p] = i;
       end else begin
-        longint held = ahead[DECISIONS_AHEAD];
+        longint decided_lo = ahead[DECISIONS_AHEAD];
+        longint decided_hi = taken_by == NEVER ? NEVER : taken_by + skipped + 1;
+        longint read_lo = -1, read_hi = -1, wait_hi = -1;
         skipped++;
-        sure_until = d.uncertain ? -1 : d.committed > held ? d.committed : held;
-        maybe_until = taken_by == NEVER ? NEVER : taken_by + skipped;
-        if (maybe_until < d.decision_by) maybe_until = d.decision_by;
-        if (maybe_until != NEVER) maybe_until += FREE_CYCLES;
-        if (next_pass_sent[i] != NEVER && next_pass_sent[i] + FREE_CYCLES < maybe_until)
-          maybe_until = next_pass_sent[i] + FREE_CYCLES;
+        if (decided_hi < d.decision_by) decided_hi = d.decision_by;
+        if (next_pass_sent[i] < decided_hi) decided_hi = next_pass_sent[i];
+
+        read_lo = read_from[p];
+
+        // Latest read: host receive has taken the last beat
+        if (last_pass[p] >= 0) read_hi = decisions[last_pass[p]].sent >= 0 ?
+            decisions[last_pass[p]].sent : NEVER;
+
+        // Fewer than RETURN_WAIT_FRAMES wait once the frame that many places
+        // earlier in the port has given its words back.
+        if (port_back_hi[p].size() >= RETURN_WAIT_FRAMES)
+          wait_hi = port_back_hi[p][port_back_hi[p].size() - RETURN_WAIT_FRAMES];
+
+        done_lo = d.uncertain ? -1 : later(later(d.committed, decided_lo), read_lo);
+        done_hi = later(later(decided_hi, read_hi), wait_hi);
       end
-      if (d.port != port) continue;
-      if (at < sure_until) begin
-        sure_words += d.words;
-        sure_frames++;
-      end
-      if (at <= maybe_until) begin
-        maybe_words += d.words;
-        maybe_frames++;
-      end
+      if (!d.pass || d.uncertain) end_word[i] = words_so_far;
+
+      frame_lo[i] = done_lo;
+      frame_hi[i] = done_hi == NEVER ? NEVER : done_hi + FREE_CYCLES;
+      if (!d.uncertain) begin
+        words_lo[i] = later(done_lo, back_lo[p]);
+        back_lo[p] = words_lo[i];
+      end else words_lo[i] = -1;
+      words_hi[i] = done_hi == NEVER || back_hi[p] == NEVER ? NEVER :
+          later(done_hi + FREE_CYCLES, back_hi[p] + 1);
+      back_hi[p] = words_hi[i];
+      port_back_hi[p].push_back(words_hi[i]);
+    end
+  endfunction
+
+  // Counts the words and frames of a port that are certainly in use at a
+  // cycle and those that may be.
+  function void occupancy(int port, longint at, output int sure_words, output int maybe_words,
+                          output int sure_frames, output int maybe_frames);
+    longint frame_lo[], frame_hi[], words_lo[], words_hi[];
+    release_bounds(frame_lo, frame_hi, words_lo, words_hi);
+    sure_words = 0;
+    maybe_words = 0;
+    sure_frames = 0;
+    maybe_frames = 0;
+    foreach (decisions[i]) begin
+      if (decisions[i].port != port) continue;
+      if (at < words_lo[i]) sure_words += decisions[i].words;
+      if (at <= words_hi[i]) maybe_words += decisions[i].words;
+      if (at < frame_lo[i]) sure_frames++;
+      if (at <= frame_hi[i]) maybe_frames++;
     end
     for (int i = 0; i < port_drops[port].size(); i++)
       if (at <= port_drops[port][i].last_cycle + FREE_CYCLES) maybe_words += port_drops[port][i].words;
@@ -835,23 +897,16 @@ class jmm_frer_model;
   // Forgets what no frame on the lines can still meet.
   function void prune(longint cycle);
     longint horizon = cycle;
+    longint frame_lo[], frame_hi[], words_lo[], words_hi[];
+    int gone = 0;
     foreach (arriving_since[p])
       if (arriving_since[p] >= 0 && arriving_since[p] < horizon) horizon = arriving_since[p];
     horizon -= 2 * FREE_CYCLES;
-    while (decisions.size() > 0) begin
-      jmm_frer_decision d = decisions[0];
-      longint free_at = NEVER;
-      if (d.pass) begin
-        if (d.sent >= 0) free_at = d.sent + FREE_CYCLES;
-      end else
-        foreach (decisions[i])
-          if (decisions[i].pass) begin
-            if (decisions[i].sent >= 0) free_at = decisions[i].sent + FREE_CYCLES;
-            break;
-          end
-      if (free_at >= horizon) break;
-      void'(decisions.pop_front());
-    end
+    release_bounds(frame_lo, frame_hi, words_lo, words_hi);
+    while (gone < decisions.size() && frame_hi[gone] < horizon && words_hi[gone] < horizon &&
+           (!decisions[gone].pass || decisions[gone].sent >= 0))
+      gone++;
+    repeat (gone) void'(decisions.pop_front());
     foreach (port_drops[p])
       while (port_drops[p].size() > 0 && port_drops[p][0].last_cycle + FREE_CYCLES < horizon)
         void'(port_drops[p].pop_front());

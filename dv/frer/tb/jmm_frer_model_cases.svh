@@ -32,8 +32,7 @@ class jmm_frer_model_cases extends jmm_frer_recovery_tests;
       "frer_issue_phase_sweep": issue_phase_sweep();
       "frer_order_late_descriptor_a": order_late_descriptor_a();
       "frer_apb_wait_under_traffic": apb_wait_under_traffic();
-      "frer_dec_fifo_host_stall": dec_fifo_host_stall(0);
-      "frer_dec_fifo_host_stall_duplicates": dec_fifo_host_stall(1);
+      "frer_dec_fifo_host_stall": dec_fifo_host_stall();
       default: env.fail($sformatf("no model case named %s", name));
     endcase
   endtask
@@ -557,13 +556,22 @@ class jmm_frer_model_cases extends jmm_frer_recovery_tests;
   // is stalled, so each buffer commits 126 and drops the rest as overflows.
   // The decision queue then holds 252 decisions. The streams' counters are
   // read before the stall ends, so every committed frame must have been
-  // operated. In round 1 (the duplicates test) B carries duplicates of A's
-  // frames, which are discarded, between frames of its own stream.
+  // operated. In the second round B carries duplicates of A's frames, which
+  // are discarded, between frames of its own stream.
   localparam int STALL_FRAMES = 140;
   localparam int STALL_SLOT = 11;  // 64 octets at line rate
 
-  task dec_fifo_host_stall(int round);
+  task dec_fifo_host_stall();
     jmm_frer_net_stream vector, match;
+    add_stream(vector, 20, env.cfg0_value(1, .history(32)));
+    add_stream(match, 21, env.cfg0_value(1, .match_algorithm(1)));
+    uses_match[21] = 1;
+    env.model.overflow_mode = jmm_frer_model::OVERFLOW_EXACT;
+    for (int round = 0; round < 2; round++) stall_round(round, vector, match);
+    env.model.overflow_mode = jmm_frer_model::OVERFLOW_NONE;
+  endtask
+
+  task stall_round(int round, jmm_frer_net_stream vector, jmm_frer_net_stream match);
     longint start;
     int host_before;
     int base_a = round == 0 ? 0 : RX_BUFFER_FRAMES;
@@ -573,10 +581,6 @@ class jmm_frer_model_cases extends jmm_frer_recovery_tests;
     bit [31:0] before_a, before_b;
     int model_before_b;
     string what = $sformatf("round %0d with the host stalled", round);
-    add_stream(vector, 20, env.cfg0_value(1, .history(32)));
-    add_stream(match, 21, env.cfg0_value(1, .match_algorithm(1)));
-    uses_match[21] = 1;
-    env.model.overflow_mode = jmm_frer_model::OVERFLOW_EXACT;
 
     env.read(REG_COUNTER_BASE + 4 * CNT_RXA_OVERFLOW, before_a);
     env.read(REG_COUNTER_BASE + 4 * rx_counter(PORT_B, CNT_RXA_OVERFLOW), before_b);
@@ -617,11 +621,12 @@ class jmm_frer_model_cases extends jmm_frer_recovery_tests;
     overflow_a -= before_a;
     overflow_b -= before_b;
 
-    // A's first frame is stalled at the head of host receive. B's
-    // duplicates with at most DECISIONS_AHEAD passed frames ahead are
-    // skipped while A's frame is still leaving, so B commits as many
-    // frames more, as the model counts them. Those frames' numbers were
-    // dropped on A and pass.
+    // A's first frame is stalled at the head of host receive. In the second
+    // round B's first duplicate has no passed frame of B ahead of it and is
+    // skipped while A's frame is still leaving. The later ones wait until
+    // buffer B has read B's passed frames ahead of them. B commits one
+    // frame more for each skip, as the model counts them, and those frames'
+    // numbers were dropped on A and pass.
     env.model.catch_up();
     extra_b = STALL_FRAMES - RX_BUFFER_FRAMES -
         (env.model.counters[rx_counter(PORT_B, CNT_RXA_OVERFLOW)] - model_before_b);
@@ -643,6 +648,5 @@ class jmm_frer_model_cases extends jmm_frer_recovery_tests;
              what, passed_a, passed_b, duplicates, overflow_a, overflow_b);
     env.hrx.stalled = 0;
     settle({what, ", after the stall"}, '{20, 21});
-    env.model.overflow_mode = jmm_frer_model::OVERFLOW_NONE;
   endtask
 endclass

@@ -1336,17 +1336,16 @@ class jmm_frer_tests;
   endtask
 
   // DISCARDED FRAMES IN THE BUFFER
-  // Host receive skips a discarded frame as soon as every earlier decision
-  // is taken, possibly while a passed frame ahead of it still leaves. Port
-  // B's frame of stream 7 is at the head of a stalled host receive. Behind
-  // it port A's three duplicates of it are skipped, so port A then takes
-  // four plain frames of 63 words and one of 4 words, 256 words in all, and
-  // one word more overflows. With own_port set, two frames then leave and
-  // host receive stalls again with port A's second plain frame leaving. A
-  // duplicate of 63 words taken in the freed words is skipped once its
-  // decision is made, because only four passed frames are ahead of it, so a
-  // frame sent after the decision bound fits.
-  task rx_discard_words(bit own_port);
+  // Port B's frame of stream 7 is at the head of a stalled host receive.
+  // Behind it port A's three duplicates of it are skipped, because no passed
+  // frame of port A is ahead of them, so port A then takes four plain frames
+  // of 63 words and one of 4 words, 256 words in all, and one word more
+  // overflows. Two frames then leave and host receive stalls again with port
+  // A's second plain frame leaving. A duplicate of 63 words taken in the
+  // freed words is not skipped while buffer A has not read the passed frames
+  // of port A ahead of it, so it keeps its words and a frame sent after its
+  // decision bound still overflows.
+  task rx_discard_words();
     jmm_frer_frame f, over;
     env.sid_write(7, station(7), 0, 1, 0, 1);
     env.stream_config(7, env.cfg0_value(1, .history(32)));
@@ -1370,24 +1369,22 @@ class jmm_frer_tests;
     env.check_counters("port A buffer full");
 
     // Behind passed frames of the same port
-    if (own_port) begin
-      env.hrx.frames_before_stall = 2;
-      env.hrx.stalled = 0;
-      while (env.hrx.frames < 2) env.cycles(1);
-      f = frame_to(MAX_LENGTH, station(7), -1, 1, "stream 7 duplicate in freed words, 63 words");
-      f.start_cycle = env.hrx.last_end + FREE_CYCLES + 1;
-      over = any_frame(MIN_LENGTH, "after the duplicate's decision");
-      over.start_cycle = f.start_cycle + f.beats() + DECISION_CYCLES + FREE_CYCLES;
-      env.rx_send(PORT_A, f);
-      env.rx_send(PORT_A, over);
-      env.drain_stimulus();
-      env.cycles(100);
-      env.model.catch_up();
-      check(env.model.counters[CNT_RXA_OVERFLOW] == 1 && env.model.counters[CNT_RXA_FRAME] == 10,
-            $sformatf("rx_discard_words: model expects %0d frames and %0d overflows on port A",
-                      env.model.counters[CNT_RXA_FRAME], env.model.counters[CNT_RXA_OVERFLOW]));
-      env.check_counters("duplicate behind passed frames of its port");
-    end
+    env.hrx.frames_before_stall = 2;
+    env.hrx.stalled = 0;
+    while (env.hrx.frames < 2) env.cycles(1);
+    f = frame_to(MAX_LENGTH, station(7), -1, 1, "stream 7 duplicate in freed words, 63 words");
+    f.start_cycle = env.hrx.last_end + FREE_CYCLES + 1;
+    over = any_frame(MIN_LENGTH, "after the duplicate's decision");
+    over.start_cycle = f.start_cycle + f.beats() + DECISION_CYCLES + FREE_CYCLES;
+    env.rx_send(PORT_A, f);
+    env.rx_send(PORT_A, over);
+    env.drain_stimulus();
+    env.cycles(100);
+    env.model.catch_up();
+    check(env.model.counters[CNT_RXA_OVERFLOW] == 2 && env.model.counters[CNT_RXA_FRAME] == 9,
+          $sformatf("rx_discard_words: model expects %0d frames and %0d overflows on port A",
+                    env.model.counters[CNT_RXA_FRAME], env.model.counters[CNT_RXA_OVERFLOW]));
+    env.check_counters("duplicate behind passed frames of its port");
     env.hrx.frames_before_stall = -1;
     env.hrx.stalled = 0;
     env.drain(20_000, "buffered frames");

@@ -195,8 +195,7 @@ module tb_frer;
       "htx_short_frames": tests.htx_short_frames();
       "rx_frame_cap": tests.rx_frame_cap();
       "rx_buffer_free": tests.rx_buffer_free();
-      "rx_discard_words": tests.rx_discard_words(0);
-      "rx_discard_own_port": tests.rx_discard_words(1);
+      "rx_discard_words": tests.rx_discard_words();
       "rx_short_back_to_back": tests.rx_short_back_to_back();
       "sid_commit_window": tests.sid_commit_window();
       "sid_tpid_window": tests.sid_tpid_window();
@@ -239,7 +238,6 @@ module tb_frer;
       "frer_order_late_descriptor_a": jmm_frer_model_cases::run_case(env, test_name);
       "frer_apb_wait_under_traffic": jmm_frer_model_cases::run_case(env, test_name);
       "frer_dec_fifo_host_stall": jmm_frer_model_cases::run_case(env, test_name);
-      "frer_dec_fifo_host_stall_duplicates": jmm_frer_model_cases::run_case(env, test_name);
       default: jmm_frer_report::fail($sformatf("no test named %s", test_name));
     endcase
 
