@@ -731,7 +731,8 @@ class jmm_frer_model;
   // DECISIONS_AHEAD passed frames with the one leaving. A discarded frame is
   // skipped once every earlier decision is taken, its buffer has read every
   // word of the earlier passed frames of its port, and fewer than
-  // RETURN_WAIT_FRAMES frames of its port wait to give their words back. The
+  // RETURN_WAIT_FRAMES frames of its port wait to give their words back,
+  // which a frame does from its skip or the read of its last word. The
   // buffers read at most READ_AHEAD_WORDS words ahead of host receive, in
   // the order host receive takes them. A frame counts against the frame
   // limit from its commit until it is skipped or host receive has taken its
@@ -763,7 +764,10 @@ class jmm_frer_model;
     longint read_from[2] = '{-1, -1};  // earliest read of every certain passed word of the port
     longint back_lo[2] = '{-1, -1};  // words of the port's last frame given back
     longint back_hi[2] = '{-1, -1};
-    longint port_back_hi[2][$];  // latest give-back of each frame of the port, in commit order
+    bit port_certain[2][$];  // every frame of the port in commit order
+    longint port_wait_lo[2][$];  // earliest cycle it was skipped or read
+    longint port_back_lo[2][$];  // and the bounds of its give-back
+    longint port_back_hi[2][$];
     frame_lo = new[n];
     frame_hi = new[n];
     words_lo = new[n];
@@ -779,6 +783,7 @@ class jmm_frer_model;
       jmm_frer_decision d = decisions[i];
       int p = d.port;
       longint done_lo, done_hi;
+      longint wait_lo = -1;
       longint last_beat = d.sent >= 0 ? d.sent : NEVER;
       if (d.pass) begin
         done_lo = d.uncertain ? -1 : last_beat;
@@ -811,29 +816,38 @@ class jmm_frer_model;
           if (words_so_far <= READ_AHEAD_WORDS) read_from[p] = -1;
           else read_from[p] = decisions[cursor].presented >= 0 ? decisions[cursor].presented :
               decisions[cursor].sent >= 0 ? decisions[cursor].sent : NEVER;
+          wait_lo = read_from[p];
         end
         last_pass[p] = i;
       end else begin
         longint decided_lo = ahead[DECISIONS_AHEAD];
         longint decided_hi = taken_by == NEVER ? NEVER : taken_by + skipped + 1;
-        longint read_lo = -1, read_hi = -1, wait_hi = -1;
+        longint read_lo = -1, read_hi = -1;
         skipped++;
         if (decided_hi < d.decision_by) decided_hi = d.decision_by;
         if (next_pass_sent[i] < decided_hi) decided_hi = next_pass_sent[i];
 
         read_lo = read_from[p];
 
-        // Latest read: host receive has taken the last beat
-        if (last_pass[p] >= 0) read_hi = decisions[last_pass[p]].sent >= 0 ?
-            decisions[last_pass[p]].sent : NEVER;
-
-        // Fewer than RETURN_WAIT_FRAMES wait once the frame that many places
-        // earlier in the port has given its words back.
-        if (port_back_hi[p].size() >= RETURN_WAIT_FRAMES)
-          wait_hi = port_back_hi[p][port_back_hi[p].size() - RETURN_WAIT_FRAMES];
+        // Latest read: host receive has taken the last beat, or presents the
+        // first one of a frame of one word
+        if (last_pass[p] >= 0) begin
+          jmm_frer_decision last = decisions[last_pass[p]];
+          read_hi = last.sent >= 0 ? last.sent :
+              last.words == 1 && last.presented >= 0 ? last.presented : NEVER;
+        end
 
         done_lo = d.uncertain ? -1 : later(later(d.committed, decided_lo), read_lo);
-        done_hi = later(later(decided_hi, read_hi), wait_hi);
+        done_hi = later(decided_hi, read_hi);
+
+        // Fewer than RETURN_WAIT_FRAMES frames of the port waiting to give
+        // their words back, of those that certainly wait and of those that
+        // may
+        if (!d.uncertain && done_lo != NEVER)
+          done_lo = return_wait(p, done_lo, 1, port_certain, port_wait_lo, port_back_lo, port_back_hi);
+        if (done_hi != NEVER)
+          done_hi = return_wait(p, done_hi, 0, port_certain, port_wait_lo, port_back_lo, port_back_hi);
+        wait_lo = done_lo;
       end
       if (!d.pass || d.uncertain) end_word[i] = words_so_far;
 
@@ -846,7 +860,46 @@ class jmm_frer_model;
       words_hi[i] = done_hi == NEVER || back_hi[p] == NEVER ? NEVER :
           later(done_hi + FREE_CYCLES, back_hi[p] + 1);
       back_hi[p] = words_hi[i];
+      port_certain[p].push_back(!d.uncertain);
+      port_wait_lo[p].push_back(d.uncertain ? -1 : wait_lo);
+      port_back_lo[p].push_back(words_lo[i]);
       port_back_hi[p].push_back(words_hi[i]);
+    end
+  endfunction
+
+  // First cycle from start on at which fewer than RETURN_WAIT_FRAMES earlier
+  // frames of the port wait to give their words back. A frame waits from the
+  // cycle it was skipped or its buffer read its last word. With sure set only
+  // the frames that certainly wait are counted, which gives the earliest such
+  // cycle, otherwise every frame that may wait, which gives the latest. When
+  // a discarded frame is skipped every earlier frame of its port has been
+  // skipped or read, so the certain ones wait until their words are back.
+  // The bounds of give-back rise in commit order, so the scan ends at the
+  // first frame that has given its words back.
+  function longint return_wait(int p, longint start, bit sure, const ref bit certain[2][$],
+                               const ref longint wait_lo[2][$], const ref longint back_lo[2][$],
+                               const ref longint back_hi[2][$]);
+    longint t = start;
+    forever begin
+      int waiting = 0;
+      longint first_back = NEVER;
+      for (int j = back_hi[p].size() - 1; j >= 0 && waiting < RETURN_WAIT_FRAMES; j--) begin
+        if (sure) begin
+          if (!certain[p][j]) continue;
+          if (back_lo[p][j] <= t) break;
+          waiting++;
+          first_back = back_lo[p][j];
+        end else begin
+          if (back_hi[p][j] < t) break;
+          if (wait_lo[p][j] <= t) begin
+            waiting++;
+            first_back = back_hi[p][j] == NEVER ? NEVER : back_hi[p][j] + 1;
+          end
+        end
+      end
+      if (waiting < RETURN_WAIT_FRAMES) return t;
+      if (first_back == NEVER) return NEVER;
+      t = first_back;
     end
   endfunction
 

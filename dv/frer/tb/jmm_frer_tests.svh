@@ -1391,6 +1391,42 @@ class jmm_frer_tests;
     env.model.overflow_mode = jmm_frer_model::OVERFLOW_NONE;
   endtask
 
+  // SKIPS WAITING TO GIVE WORDS BACK
+  // Port A's copy of stream 7 sequence 0, one word, heads a stalled host
+  // receive, and twelve more copies of it follow on port A and are
+  // discarded. Buffer A has read the passed frame, which then waits to give
+  // its words back. The copies are skipped until RETURN_WAIT_FRAMES frames
+  // wait, the passed one included, and the rest stay in the frame count.
+  // Port A then takes plain frames of one word up to the frame limit and
+  // drops the rest.
+  task rx_discard_wait();
+    int copies = 12;
+    int plain = RX_BUFFER_FRAMES;
+    int held = 1 + copies - (RETURN_WAIT_FRAMES - 1);
+    env.sid_write(7, station(7), 0, 1, 0, 1);
+    env.stream_config(7, env.cfg0_value(1, .history(32)));
+    env.model.overflow_mode = jmm_frer_model::OVERFLOW_EXACT;
+    env.hrx.stalled = 1;
+    env.cycles(4);
+
+    for (int i = 0; i <= copies; i++)
+      env.rx_send(PORT_A, frame_to(24, station(7), -1, 0, i == 0 ? "stream 7, head of host receive" :
+                                                              "stream 7 duplicate, one word"));
+    for (int i = 0; i < plain; i++) env.rx_send(PORT_A, any_frame(24, "plain, one word"));
+    env.drain_stimulus();
+    env.cycles(200);
+    env.model.catch_up();
+    check(env.scoreboard.matched[OUT_HOST] == 0, "rx_discard_wait: host receive delivered while stalled");
+    check(env.model.counters[CNT_RXA_FRAME] == 1 + copies + RX_BUFFER_FRAMES - held &&
+          env.model.counters[CNT_RXA_OVERFLOW] == plain - (RX_BUFFER_FRAMES - held),
+          $sformatf("rx_discard_wait: model expects %0d frames and %0d overflows on port A",
+                    env.model.counters[CNT_RXA_FRAME], env.model.counters[CNT_RXA_OVERFLOW]));
+    env.check_counters("skips waiting behind a stalled passed frame");
+    env.hrx.stalled = 0;
+    env.drain(20_000, "buffered frames");
+    env.model.overflow_mode = jmm_frer_model::OVERFLOW_NONE;
+  endtask
+
   // COMMIT WINDOW
   // Entry 9 moves between stations 61 and 60 while frames to station 60
   // arrive. A frame whose octet 15 (or last beat) is in before the

@@ -196,6 +196,7 @@ module tb_frer;
       "rx_frame_cap": tests.rx_frame_cap();
       "rx_buffer_free": tests.rx_buffer_free();
       "rx_discard_words": tests.rx_discard_words();
+      "rx_discard_wait": tests.rx_discard_wait();
       "rx_short_back_to_back": tests.rx_short_back_to_back();
       "sid_commit_window": tests.sid_commit_window();
       "sid_tpid_window": tests.sid_tpid_window();
