@@ -196,6 +196,7 @@ module tb_frer;
       "rx_frame_cap": tests.rx_frame_cap();
       "rx_buffer_free": tests.rx_buffer_free();
       "rx_discard_words": tests.rx_discard_words();
+      "rx_discard_wait": tests.rx_discard_wait();
       "rx_short_back_to_back": tests.rx_short_back_to_back();
       "sid_commit_window": tests.sid_commit_window();
       "sid_tpid_window": tests.sid_tpid_window();
@@ -241,8 +242,9 @@ module tb_frer;
       default: jmm_frer_report::fail($sformatf("no test named %s", test_name));
     endcase
 
-    if (!jmm_frer_report::failed) env.finish();
+    env.finish();
     if (!jmm_frer_report::failed) $display("TEST %s PASSED", test_name);
+    else $display("TEST %s ENDED: %0d checks failed", test_name, jmm_frer_report::errors);
     $finish;
   end
 endmodule
