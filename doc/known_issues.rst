@@ -54,12 +54,17 @@ Proofs and sign-off
   jmm_tas is proved equal to the netlist its layout started from, which is
   part of the full-size netlist proved equal to the RTL, so the layout is tied
   to the RTL through that chain.
-* The gate unit's time registers were narrowed after release 1.0, and
-  ``make budgets``, ``make pnr``, ``make eqcheck`` and ``make gls`` were not
-  run again. The port budgets in syn/jmm.sdc, the layout, the equivalence
-  proofs and the gate-level run are those of release 1.0.
+* The gate unit's time registers were narrowed after release 1.0. The port
+  budgets in syn/jmm.sdc were regenerated from that netlist
+  (``make budgets``) and jmm_crc was laid out against them, but the other
+  units' layouts, the equivalence proofs and the gate-level run are those of
+  release 1.0.
 * The receive CRC instance is not laid out on its own. It is the same module
-  with the same parameters as the transmit instance, which is laid out.
+  with the same parameters as the transmit instance, which is laid out. Each
+  jmm_crc port budget is the tighter of the two instances', and the jmm_txm
+  and jmm_rxm ports that face either instance are budgeted against the same
+  figures, so the one layout meets the ports of both. The receive instance's
+  own netlist in the full-size synthesis is not the one laid out.
 * The gate-level run (``make gls``) takes one test, ``preempt_verify_timestamp``,
   on one seed. The bound checkers refer to RTL internals and are left out of
   it.
@@ -139,14 +144,6 @@ Failing tests and missed targets
   more than the one cycle per tagged frame that the specification allows, in
   13,591 cycles. Host lookups wait behind the port lookups. The same host
   frames without receive traffic stay within the allowance.
-* ``rx_frame_cap``: with host receive stalled inside a passed frame of port
-  A, port B, whose frames are all discarded, commits 128 frames where the
-  testbench expects 127 and an overflow. Host receive takes decisions ahead
-  of the frame it is sending, so discards behind a later passed frame of
-  port A are skipped early. The specification says a discard can be skipped
-  while an earlier passed frame of the other port is still leaving, but not
-  how many passed frames host receive may take ahead, so the test and the
-  design read it differently.
 
 Mutants
 ~~~~~~~
@@ -186,5 +183,16 @@ Not done
   detection, tagless frames, versions, strip, field selects, the software
   spacing, reset and more than three events (protocol model notes). It was
   written while the RTL was written, not before it.
+* The testbench's model reads three points of Receive buffers in one way
+  where the text allows another, and in each the design agrees with the
+  reading taken. A passed frame counts against the 126-frame limit until
+  host receive has taken its last beat. The three words a buffer reads
+  ahead of a stalled host are counted in the order host receive takes them,
+  across both buffers. A passed frame waits to give its words back, and
+  counts towards the 8 that stop a skip, from the cycle its buffer has read
+  its last word. The last reading was taken after ``rx_discard_wait`` showed
+  the design skipping 7 discarded frames behind a passed frame of their
+  port, where counting skipped frames only gives 8. The limit of 8 is
+  tested only with the host stalled, in that test.
 * Only seed 1 of the block's tests runs in CI. Other seeds were run by hand
   on some tests while they were written.

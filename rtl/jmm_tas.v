@@ -52,6 +52,7 @@ module jmm_tas #(
     output wire        tas_exp_tvalid,
     output wire        tas_exp_tlast,
     output wire [31:0] tas_exp_tuser,
+    output wire        tas_exp_gap,
     input  wire        txm_exp_tready,
     input  wire        txm_exp_start_ok,
     output wire        tas_exp_pending,
@@ -62,6 +63,7 @@ module jmm_tas #(
     output wire        tas_pre_tvalid,
     output wire        tas_pre_tlast,
     output wire [31:0] tas_pre_tuser,
+    output wire        tas_pre_gap,
     input  wire        txm_pre_tready,
     input  wire        txm_pre_start_ok,
 
@@ -77,10 +79,12 @@ module jmm_tas #(
 
   wire exp_sel_valid;
   wire [JMM_CLASS_W-1:0] exp_sel_class;
+  wire [7:0] exp_reserved;
   wire [7:0] exp_eg_tready;
   wire exp_first_waiting;
   wire pre_sel_valid;
   wire [JMM_CLASS_W-1:0] pre_sel_class;
+  wire [7:0] pre_reserved;
   wire [7:0] pre_eg_tready;
   // verilator lint_off UNUSEDSIGNAL
   // Only an express first beat counts as waiting for the merge.
@@ -132,6 +136,9 @@ module jmm_tas #(
       wire [7:0] fit_none;
       wire [7:0] fit_min;
       wire [DIST_W*8-1:0] fit_dist;
+      wire guard_on;
+      wire [DIST_W-1:0] guard_dist;
+      wire guard_min;
       wire gate_hold;
       reg [7:0] gate_open_q;
 
@@ -168,7 +175,10 @@ module jmm_tas #(
           .gate_hold              (gate_hold),
           .fit_none               (fit_none),
           .fit_dist               (fit_dist),
-          .fit_min                (fit_min)
+          .fit_min                (fit_min),
+          .guard_on               (guard_on),
+          .guard_dist             (guard_dist),
+          .guard_min              (guard_min)
       );
 
       always @(posedge clk or negedge rst_n) begin
@@ -195,8 +205,10 @@ module jmm_tas #(
       for (c = 0; c < JMM_NUM_CLASSES; c = c + 1) begin : g_fit
         wire [DIST_W-1:0] distance = fit_dist[c*DIST_W+:DIST_W];
         wire fits_need = head_need_q[c] <= {1'b0, distance, 7'd0};
+        wire fits_guard = head_need_q[c] <= {1'b0, guard_dist, 7'd0};
         wire no_close = fit_free_q || fit_none[c];
-        assign frame_fits[c] = no_close || (head_short_q[c] ? fit_min[c] : fits_need);
+        wire guard_ok = !guard_on || (head_short_q[c] ? guard_min : fits_guard);
+        assign frame_fits[c] = (no_close || (head_short_q[c] ? fit_min[c] : fits_need)) && guard_ok;
       end
 
       assign gate_open = gate_open_q;
@@ -250,12 +262,16 @@ module jmm_tas #(
   endgenerate
 
   // ELIGIBILITY
-  // A class held by one client is kept away from the other even when its mapping changes.
+  // A class held by one client is kept away from the other even when its mapping changes. A
+  // client may take the first beat of its reserved class in this cycle and latch it only in the
+  // next, so the reservation is kept away as well.
   wire [7:0] exp_latched = exp_sel_valid ? (8'd1 << exp_sel_class) : 8'd0;
   wire [7:0] pre_latched = pre_sel_valid ? (8'd1 << pre_sel_class) : 8'd0;
+  wire [7:0] exp_allowed = csr_class_express & ~pre_latched & ~pre_reserved;
+  wire [7:0] pre_allowed = ~csr_class_express & ~exp_latched & ~exp_reserved;
   wire [7:0] ready_heads = head_q & gate_open & frame_fits;
-  wire [7:0] exp_eligible = ready_heads & csr_class_express & ~pre_latched;
-  wire [7:0] pre_eligible = ready_heads & ~csr_class_express & ~exp_latched;
+  wire [7:0] exp_eligible = ready_heads & exp_allowed;
+  wire [7:0] pre_eligible = ready_heads & pre_allowed;
 
   // EXPRESS SELECTOR
   jmm_tas_client u_exp (
@@ -264,6 +280,7 @@ module jmm_tas #(
       .sel_eligible     (exp_eligible),
       .sel_valid        (exp_sel_valid),
       .sel_class        (exp_sel_class),
+      .sel_reserved     (exp_reserved),
       .sel_tready       (exp_eg_tready),
       .sel_first_waiting(exp_first_waiting),
       .eg_tdata         (eg_tdata),
@@ -276,6 +293,7 @@ module jmm_tas #(
       .out_tvalid       (tas_exp_tvalid),
       .out_tlast        (tas_exp_tlast),
       .out_tuser        (tas_exp_tuser),
+      .out_gap          (tas_exp_gap),
       .out_tready       (txm_exp_tready),
       .out_start_ok     (txm_exp_start_ok)
   );
@@ -287,6 +305,7 @@ module jmm_tas #(
       .sel_eligible     (pre_eligible),
       .sel_valid        (pre_sel_valid),
       .sel_class        (pre_sel_class),
+      .sel_reserved     (pre_reserved),
       .sel_tready       (pre_eg_tready),
       .sel_first_waiting(pre_first_waiting),
       .eg_tdata         (eg_tdata),
@@ -299,6 +318,7 @@ module jmm_tas #(
       .out_tvalid       (tas_pre_tvalid),
       .out_tlast        (tas_pre_tlast),
       .out_tuser        (tas_pre_tuser),
+      .out_gap          (tas_pre_gap),
       .out_tready       (txm_pre_tready),
       .out_start_ok     (txm_pre_start_ok)
   );

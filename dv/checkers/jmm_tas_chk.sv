@@ -240,6 +240,18 @@ module jmm_tas_chk #(
     (|pre_take) && !pre_in_frame_q |-> (pre_take & ~recent_open) == 8'd0)
   else $error("preemptable frame started from a class whose gate was closed");
 
+  // The client of a frame is the one its class was mapped to when it was selected, the cycle
+  // before its first beat is taken.
+  a_exp_start_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|exp_take) && !exp_in_frame_q |-> (exp_take & ~$past(csr_class_express)) == 8'd0)
+  else $error("express frame started from a class mapped preemptable at selection");
+
+  a_pre_start_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|pre_take) && !pre_in_frame_q |-> (pre_take & $past(csr_class_express)) == 8'd0)
+  else $error("preemptable frame started from a class mapped express at selection");
+
   a_two_classes_ready :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(eg_tready) <= 2)
   else $error("more than two classes ready");
@@ -342,6 +354,7 @@ module jmm_tas_gate_chk (
     input logic        tsu_time_step,
     input logic [47:0] walk_ev_sec     [0:2],
     input logic [29:0] walk_ev_ns      [0:2],
+    input logic [ 2:0] walk_ev_early,
     input logic [ 2:0] walk_ev_valid,
     input logic        catching_q,
 
@@ -362,6 +375,10 @@ module jmm_tas_gate_chk (
     // SOURCES OF THE ARMED START TIMES
     input logic [ 2:0] arm,
     input logic [ 2:0] arm_change_q,
+    input logic [47:0] arm_sec         [0:2],
+    input logic [29:0] arm_ns          [0:2],
+    input logic        guard_set,
+    input logic        guard_valid_q,
     input logic [47:0] calc_sec,
     input logic [29:0] calc_ns,
     input logic        calc_hold_borrow,
@@ -441,9 +458,11 @@ module jmm_tas_gate_chk (
   logic   [1:0] lag_check_q;
   longint       lag_q       [0:1];
 
+  // An event before time zero has seconds of all ones, read as -1.
   function automatic longint lag_of(int w);
-    return (longint'(tsu_time_sec) - longint'(walk_ev_sec[w])) * 1_000_000_000 +
-        longint'(tsu_time_ns) - longint'(walk_ev_ns[w]);
+    longint event_sec = walk_ev_early[w] ? -1 : longint'(walk_ev_sec[w]);
+    return (longint'(tsu_time_sec) - event_sec) * 1_000_000_000 + longint'(tsu_time_ns) -
+        longint'(walk_ev_ns[w]);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -585,6 +604,25 @@ module jmm_tas_gate_chk (
   ))
   else $error("change time changed before a walker took it");
 
+  // GUARD BOUND
+  // The fit check takes the request, step or lag time plus the guard as a close while a list
+  // start is computed, so no start armed meanwhile may come earlier.
+  logic [77:0] guard_base_q;
+  always_ff @(posedge clk) begin
+    if (guard_set) guard_base_q <= {tsu_time_sec, tsu_time_ns};
+  end
+
+  function automatic longint whole_ns(input logic [47:0] sec, input logic [29:0] ns);
+    return longint'(sec) * 1_000_000_000 + longint'(ns);
+  endfunction
+
+  a_guard_not_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arm[GATE] && guard_valid_q && csr_gate_enable |->
+      whole_ns(arm_sec[GATE], arm_ns[GATE]) >=
+      whole_ns(guard_base_q[77:30], guard_base_q[29:0]) + JMM_GATE_GUARD_NS)
+  else $error("gate walker armed with a start before the guard bound");
+
 endmodule
 
 // Assertions on the times a walker keeps with one bit of their seconds
@@ -609,7 +647,12 @@ module jmm_tas_walker_chk (
     input logic        after_valid_q,
     input logic [ 1:0] after_kind_q,
     input logic [47:0] known_sec,
-    input logic [29:0] known_ns
+    input logic [29:0] known_ns,
+    input logic        walk_ev_valid,
+    input logic        walk_ev_early,
+    input logic        sw_valid_q,
+    input logic        sw_early_q,
+    input logic [47:0] sw_sec_q
 );
 
   localparam logic [2:0] PH_IDLE = 3'd0;
@@ -657,6 +700,18 @@ module jmm_tas_walker_chk (
     hit && after_valid_q && after_kind_q != NEXT_START |-> {known_sec, known_ns} == after_whole_q)
   else $error("event after the next no longer within a second after the next event");
 
+  // START BEFORE TIME ZERO
+  // Such a time keeps seconds of all ones, which its flag orders before every time.
+  a_early_event_sec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_ev_valid && walk_ev_early |-> walk_ev_sec == '1)
+  else $error("event before time zero with seconds %0d", walk_ev_sec);
+
+  a_early_start_sec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sw_valid_q && sw_early_q |-> sw_sec_q == '1)
+  else $error("start before time zero with seconds %0d", sw_sec_q);
+
 endmodule
 
 // FORMAL PROPERTIES
@@ -677,10 +732,11 @@ module jmm_tas_client_chk (
     input logic         out_tvalid,
     input logic         out_tlast,
     input logic [ 31:0] out_tuser,
+    input logic         out_gap,
     input logic         out_tready
 );
 
-  localparam int BEAT_W = 64 + 8 + 1 + 32;
+  localparam int BEAT_W = 1 + 64 + 8 + 1 + 32;
   localparam int DEPTH = 4;
 
   logic [BEAT_W-1:0] beats       [$];
@@ -689,13 +745,24 @@ module jmm_tas_client_chk (
   int                model_held;
   logic [BEAT_W-1:0] model_head;
 
+  // A ready cycle without a beat after the first beat of a frame is a gap, and
+  // the next beat taken carries it.
+  logic              port_in_frame_q;
+  logic              port_gap_q;
+  logic              taken_last;
+  wire               port_gap = port_in_frame_q && (sel_tready & ~eg_tvalid) != 8'd0;
+
   always_comb begin
     taken_count = 0;
     taken_beat  = '0;
+    taken_last  = 1'b0;
     for (int k = 0; k < 8; k++) begin
       if (eg_tvalid[k] && sel_tready[k]) begin
         taken_count++;
-        taken_beat = {eg_tuser[32*k+:32], eg_tlast[k], eg_tkeep[8*k+:8], eg_tdata[64*k+:64]};
+        taken_last = eg_tlast[k];
+        taken_beat = {
+          port_gap_q, eg_tuser[32*k+:32], eg_tlast[k], eg_tkeep[8*k+:8], eg_tdata[64*k+:64]
+        };
       end
     end
   end
@@ -703,13 +770,18 @@ module jmm_tas_client_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beats.delete();
-      model_held <= 0;
-      model_head <= '0;
+      model_held      <= 0;
+      model_head      <= '0;
+      port_in_frame_q <= 1'b0;
+      port_gap_q      <= 1'b0;
     end else begin
       if (out_tvalid && out_tready && beats.size() != 0) void'(beats.pop_front());
       if (taken_count != 0) beats.push_back(taken_beat);
       model_held <= beats.size();
       model_head <= beats.size() != 0 ? beats[0] : '0;
+      if (taken_count != 0) port_in_frame_q <= !taken_last;
+      if (taken_count != 0) port_gap_q <= 1'b0;
+      else if (port_gap) port_gap_q <= 1'b1;
     end
   end
 
@@ -727,7 +799,11 @@ module jmm_tas_client_chk (
 
   a_queue_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_tvalid |-> {out_tuser, out_tlast, out_tkeep, out_tdata} == model_head)
+      out_tvalid |-> {out_tuser, out_tlast, out_tkeep, out_tdata} == model_head[BEAT_W-2:0])
   else $error("selector queue head is not the oldest beat taken");
+
+  a_queue_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) out_tvalid |-> out_gap == model_head[BEAT_W-1])
+  else $error("class port gap not marked on the next beat, or marked without a gap");
 
 endmodule

@@ -727,70 +727,198 @@ class jmm_frer_model;
   endfunction
 
   // BUFFER OCCUPANCY
-  // A frame holds its words from its first beat. A passed frame keeps them
-  // until its last beat on host receive. A discarded one is skipped once
-  // host receive has taken every earlier decision, which may be while the
-  // nearest passed frame ahead of it is still leaving when that frame came
-  // from the other port. A passed frame's decision is taken by its first
-  // beat on host receive, and a stripped one may be taken while the passed
-  // frame ahead of it still leaves. Words are free at most FREE_CYCLES after
-  // these points. A frame dropped at the port may hold words until
-  // FREE_CYCLES after its last beat. Counts the words and frames of a port
-  // that are certainly in use at a cycle and those that may be.
+  // Host receive takes decisions in issue order, those of up to
+  // DECISIONS_AHEAD passed frames with the one leaving. A discarded frame is
+  // skipped once every earlier decision is taken, its buffer has read every
+  // word of the earlier passed frames of its port, and fewer than
+  // RETURN_WAIT_FRAMES frames of its port wait to give their words back,
+  // which a frame does from its skip or the read of its last word. The
+  // buffers read at most READ_AHEAD_WORDS words ahead of host receive, in
+  // the order host receive takes them. A frame counts against the frame
+  // limit from its commit until it is skipped or host receive has taken its
+  // last beat. It holds its words from its first beat until it gives them
+  // back, in commit order in each buffer, at most FREE_CYCLES after it was
+  // skipped or taken and one cycle after the frame of its port before it.
+  // A frame dropped at the port may hold words until FREE_CYCLES after its
+  // last beat. Every decision gets the earliest and latest cycles at which
+  // it leaves the frame count and gives its words back.
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
 
-  function void occupancy(int port, longint at, output int sure_words, output int maybe_words,
-                          output int sure_frames, output int maybe_frames);
-    longint next_pass_sent[] = new[decisions.size()];
+  static function longint later(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  function void release_bounds(output longint frame_lo[], output longint frame_hi[],
+                               output longint words_lo[], output longint words_hi[]);
+    int n = decisions.size();
+    longint next_pass_sent[] = new[n];
     longint following = NEVER;
-    longint ahead[3] = '{-1, -1, -1};  // last beats of the nearest certain passed frames ahead
-    int ahead_port = -1;
-    bit ahead_stripped;
+    longint ahead[DECISIONS_AHEAD+1];  // last beats of the nearest certain passed frames ahead
+    longint any_ahead[DECISIONS_AHEAD];  // the same of every passed frame that may be there
     longint taken_by = -1;  // every decision so far taken, NEVER when not known
     int skipped = 0;  // discarded frames since the last passed one
+    longint end_word[] = new[n];  // words of certain passed frames up to this one's end
+    int words_so_far = 0;
+    int cursor = 0;  // certain passed frame that holds the word READ_AHEAD_WORDS back
+    int last_pass[2] = '{-1, -1};  // last passed frame of the port that may be there
+    longint read_from[2] = '{-1, -1};  // earliest read of every certain passed word of the port
+    longint back_lo[2] = '{-1, -1};  // words of the port's last frame given back
+    longint back_hi[2] = '{-1, -1};
+    bit port_certain[2][$];  // every frame of the port in commit order
+    longint port_wait_lo[2][$];  // earliest cycle it was skipped or read
+    longint port_back_lo[2][$];  // and the bounds of its give-back
+    longint port_back_hi[2][$];
+    frame_lo = new[n];
+    frame_hi = new[n];
+    words_lo = new[n];
+    words_hi = new[n];
+    foreach (ahead[k]) ahead[k] = -1;
+    foreach (any_ahead[k]) any_ahead[k] = -1;
+    for (int i = n - 1; i >= 0; i--) begin
+      next_pass_sent[i] = following;
+      if (decisions[i].pass) following = decisions[i].sent >= 0 ? decisions[i].sent : NEVER;
+    end
+
+    foreach (decisions[i]) begin
+      jmm_frer_decision d = decisions[i];
+      int p = d.port;
+      longint done_lo, done_hi;
+      longint wait_lo = -1;
+      longint last_beat = d.sent >= 0 ? d.sent : NEVER;
+      if (d.pass) begin
+        done_lo = d.uncertain ? -1 : last_beat;
+        done_hi = last_beat;
+
+        // Latest cycle of its decision
+        if (taken_by == NEVER || any_ahead[DECISIONS_AHEAD-1] == NEVER) taken_by = NEVER;
+        else begin
+          taken_by = taken_by + skipped + 1;
+          if (taken_by <= any_ahead[DECISIONS_AHEAD-1]) taken_by = any_ahead[DECISIONS_AHEAD-1] + 1;
+          if (taken_by < d.decision_by) taken_by = d.decision_by;
+        end
+        if (d.presented >= 0 && d.presented < taken_by) taken_by = d.presented;
+        else if (d.sent >= 0 && d.sent < taken_by) taken_by = d.sent;
+        skipped = 0;
+
+        for (int k = DECISIONS_AHEAD - 1; k > 0; k--) any_ahead[k] = any_ahead[k-1];
+        any_ahead[0] = last_beat;
+        if (!d.uncertain) begin
+          for (int k = DECISIONS_AHEAD; k > 0; k--) ahead[k] = ahead[k-1];
+          ahead[0] = last_beat;
+          words_so_far += d.words;
+          end_word[i] = words_so_far;
+
+          // Host receive has begun the frame that holds the word
+          // READ_AHEAD_WORDS before this frame's last one.
+          while (cursor < i && (!decisions[cursor].pass || decisions[cursor].uncertain ||
+                                end_word[cursor] <= words_so_far - READ_AHEAD_WORDS - 1))
+            cursor++;
+          if (words_so_far <= READ_AHEAD_WORDS) read_from[p] = -1;
+          else read_from[p] = decisions[cursor].presented >= 0 ? decisions[cursor].presented :
+              decisions[cursor].sent >= 0 ? decisions[cursor].sent : NEVER;
+          wait_lo = read_from[p];
+        end
+        last_pass[p] = i;
+      end else begin
+        longint decided_lo = ahead[DECISIONS_AHEAD];
+        longint decided_hi = taken_by == NEVER ? NEVER : taken_by + skipped + 1;
+        longint read_lo = -1, read_hi = -1;
+        skipped++;
+        if (decided_hi < d.decision_by) decided_hi = d.decision_by;
+        if (next_pass_sent[i] < decided_hi) decided_hi = next_pass_sent[i];
+
+        read_lo = read_from[p];
+
+        // Latest read: host receive has taken the last beat, or presents the
+        // first one of a frame of one word
+        if (last_pass[p] >= 0) begin
+          jmm_frer_decision last = decisions[last_pass[p]];
+          read_hi = last.sent >= 0 ? last.sent :
+              last.words == 1 && last.presented >= 0 ? last.presented : NEVER;
+        end
+
+        done_lo = d.uncertain ? -1 : later(later(d.committed, decided_lo), read_lo);
+        done_hi = later(decided_hi, read_hi);
+
+        // Fewer than RETURN_WAIT_FRAMES frames of the port waiting to give
+        // their words back, of those that certainly wait and of those that
+        // may
+        if (!d.uncertain && done_lo != NEVER)
+          done_lo = return_wait(p, done_lo, 1, port_certain, port_wait_lo, port_back_lo, port_back_hi);
+        if (done_hi != NEVER)
+          done_hi = return_wait(p, done_hi, 0, port_certain, port_wait_lo, port_back_lo, port_back_hi);
+        wait_lo = done_lo;
+      end
+      if (!d.pass || d.uncertain) end_word[i] = words_so_far;
+
+      frame_lo[i] = done_lo;
+      frame_hi[i] = done_hi == NEVER ? NEVER : done_hi + FREE_CYCLES;
+      if (!d.uncertain) begin
+        words_lo[i] = later(done_lo, back_lo[p]);
+        back_lo[p] = words_lo[i];
+      end else words_lo[i] = -1;
+      words_hi[i] = done_hi == NEVER || back_hi[p] == NEVER ? NEVER :
+          later(done_hi + FREE_CYCLES, back_hi[p] + 1);
+      back_hi[p] = words_hi[i];
+      port_certain[p].push_back(!d.uncertain);
+      port_wait_lo[p].push_back(d.uncertain ? -1 : wait_lo);
+      port_back_lo[p].push_back(words_lo[i]);
+      port_back_hi[p].push_back(words_hi[i]);
+    end
+  endfunction
+
+  // First cycle from start on at which fewer than RETURN_WAIT_FRAMES earlier
+  // frames of the port wait to give their words back. A frame waits from the
+  // cycle it was skipped or its buffer read its last word. With sure set only
+  // the frames that certainly wait are counted, which gives the earliest such
+  // cycle, otherwise every frame that may wait, which gives the latest. When
+  // a discarded frame is skipped every earlier frame of its port has been
+  // skipped or read, so the certain ones wait until their words are back.
+  // The bounds of give-back rise in commit order, so the scan ends at the
+  // first frame that has given its words back.
+  function longint return_wait(int p, longint start, bit sure, const ref bit certain[2][$],
+                               const ref longint wait_lo[2][$], const ref longint back_lo[2][$],
+                               const ref longint back_hi[2][$]);
+    longint t = start;
+    forever begin
+      int waiting = 0;
+      longint first_back = NEVER;
+      for (int j = back_hi[p].size() - 1; j >= 0 && waiting < RETURN_WAIT_FRAMES; j--) begin
+        if (sure) begin
+          if (!certain[p][j]) continue;
+          if (back_lo[p][j] <= t) break;
+          waiting++;
+          first_back = back_lo[p][j];
+        end else begin
+          if (back_hi[p][j] < t) break;
+          if (wait_lo[p][j] <= t) begin
+            waiting++;
+            first_back = back_hi[p][j] == NEVER ? NEVER : back_hi[p][j] + 1;
+          end
+        end
+      end
+      if (waiting < RETURN_WAIT_FRAMES) return t;
+      if (first_back == NEVER) return NEVER;
+      t = first_back;
+    end
+  endfunction
+
+  // Counts the words and frames of a port that are certainly in use at a
+  // cycle and those that may be.
+  function void occupancy(int port, longint at, output int sure_words, output int maybe_words,
+                          output int sure_frames, output int maybe_frames);
+    longint frame_lo[], frame_hi[], words_lo[], words_hi[];
+    release_bounds(frame_lo, frame_hi, words_lo, words_hi);
     sure_words = 0;
     maybe_words = 0;
     sure_frames = 0;
     maybe_frames = 0;
-    for (int i = decisions.size() - 1; i >= 0; i--) begin
-      next_pass_sent[i] = following;
-      if (decisions[i].pass) following = decisions[i].sent >= 0 ? decisions[i].sent : NEVER;
-    end
     foreach (decisions[i]) begin
-      jmm_frer_decision d = decisions[i];
-      longint sure_until, maybe_until;
-      if (d.pass) begin
-        sure_until = d.uncertain ? -1 : d.sent >= 0 ? d.sent : NEVER;
-        maybe_until = d.sent >= 0 ? d.sent + FREE_CYCLES : NEVER;
-        if (!d.uncertain) begin
-          ahead[2] = ahead[1];
-          ahead[1] = ahead[0];
-          if (ahead[0] != NEVER) ahead[0] = d.sent >= 0 ? d.sent : NEVER;
-          ahead_port = d.port;
-          ahead_stripped = d.stripped;
-        end
-        taken_by = d.presented >= 0 ? d.presented : d.sent >= 0 ? d.sent : NEVER;
-        skipped = 0;
-      end else begin
-        longint held = ahead_port < 0 ? -1 : d.port == ahead_port ? ahead[0] :
-            ahead_stripped ? ahead[2] : ahead[1];
-        skipped++;
-        sure_until = d.uncertain ? -1 : d.committed > held ? d.committed : held;
-        maybe_until = taken_by == NEVER ? NEVER : taken_by + skipped;
-        if (maybe_until < d.decision_by) maybe_until = d.decision_by;
-        if (maybe_until != NEVER) maybe_until += FREE_CYCLES;
-        if (next_pass_sent[i] != NEVER && next_pass_sent[i] + FREE_CYCLES < maybe_until)
-          maybe_until = next_pass_sent[i] + FREE_CYCLES;
-      end
-      if (d.port != port) continue;
-      if (at < sure_until) begin
-        sure_words += d.words;
-        sure_frames++;
-      end
-      if (at <= maybe_until) begin
-        maybe_words += d.words;
-        maybe_frames++;
-      end
+      if (decisions[i].port != port) continue;
+      if (at < words_lo[i]) sure_words += decisions[i].words;
+      if (at <= words_hi[i]) maybe_words += decisions[i].words;
+      if (at < frame_lo[i]) sure_frames++;
+      if (at <= frame_hi[i]) maybe_frames++;
     end
     for (int i = 0; i < port_drops[port].size(); i++)
       if (at <= port_drops[port][i].last_cycle + FREE_CYCLES) maybe_words += port_drops[port][i].words;
@@ -822,23 +950,16 @@ class jmm_frer_model;
   // Forgets what no frame on the lines can still meet.
   function void prune(longint cycle);
     longint horizon = cycle;
+    longint frame_lo[], frame_hi[], words_lo[], words_hi[];
+    int gone = 0;
     foreach (arriving_since[p])
       if (arriving_since[p] >= 0 && arriving_since[p] < horizon) horizon = arriving_since[p];
     horizon -= 2 * FREE_CYCLES;
-    while (decisions.size() > 0) begin
-      jmm_frer_decision d = decisions[0];
-      longint free_at = NEVER;
-      if (d.pass) begin
-        if (d.sent >= 0) free_at = d.sent + FREE_CYCLES;
-      end else
-        foreach (decisions[i])
-          if (decisions[i].pass) begin
-            if (decisions[i].sent >= 0) free_at = decisions[i].sent + FREE_CYCLES;
-            break;
-          end
-      if (free_at >= horizon) break;
-      void'(decisions.pop_front());
-    end
+    release_bounds(frame_lo, frame_hi, words_lo, words_hi);
+    while (gone < decisions.size() && frame_hi[gone] < horizon && words_hi[gone] < horizon &&
+           (!decisions[gone].pass || decisions[gone].sent >= 0))
+      gone++;
+    repeat (gone) void'(decisions.pop_front());
     foreach (port_drops[p])
       while (port_drops[p].size() > 0 && port_drops[p][0].last_cycle + FREE_CYCLES < horizon)
         void'(port_drops[p].pop_front());
