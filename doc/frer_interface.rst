@@ -244,8 +244,8 @@ and counted under exactly one reason, decided at its last beat in this order:
      - shorter than 14 octets
    * - ``RX*_OVERFLOW``
      - the frame did not fit in the free space of the buffer, or 126 frames
-       of this port are already in the buffer (committed and not yet read or
-       skipped), or 8 committed frames of this port already wait for their
+       of this port are already in the buffer (committed and not yet
+       skipped, or not yet taken by host receive up to the last beat), or 8 committed frames of this port already wait for their
        recovery operation, or 4 earlier frames of this port still wait for
        identification
 
@@ -256,7 +256,8 @@ buffer, when its words are freed. Host receive takes the decisions of up to
 four passed frames ahead, the one leaving included. A discarded frame is
 skipped once every earlier decision is taken, its buffer has read every word
 of the earlier passed frames of its port, and fewer than 8 frames of its port
-wait to give their words back. A buffer reads up to three words ahead of a
+wait to give their words back (a passed frame waits from the cycle in which
+its buffer starts to read it). A buffer reads up to three words ahead of a
 stalled host. Words are given back in commit order in each buffer, a skipped
 frame's once every earlier frame of its port has given its words back, and a
 passed frame's once host receive has taken its last beat. While the host

@@ -183,16 +183,11 @@ Not done
   detection, tagless frames, versions, strip, field selects, the software
   spacing, reset and more than three events (protocol model notes). It was
   written while the RTL was written, not before it.
-* The testbench's model reads three points of Receive buffers in one way
-  where the text allows another, and in each the design agrees with the
-  reading taken. A passed frame counts against the 126-frame limit until
-  host receive has taken its last beat. The three words a buffer reads
-  ahead of a stalled host are counted in the order host receive takes them,
-  across both buffers. A passed frame waits to give its words back, and
-  counts towards the 8 that stop a skip, from the cycle its buffer has read
-  its last word. The last reading was taken after ``rx_discard_wait`` showed
-  the design skipping 7 discarded frames behind a passed frame of their
-  port, where counting skipped frames only gives 8. The limit of 8 is
-  tested only with the host stalled, in that test.
+* The testbench's model counts the three words a buffer reads ahead of a
+  stalled host in the order host receive takes them, across both buffers,
+  where the Receive buffers text can also be read per buffer. The design
+  agrees with the reading taken. The limit of 8 frames that wait to give
+  their words back is tested only with the host stalled, in
+  ``rx_discard_wait``.
 * Only seed 1 of the block's tests runs in CI. Other seeds were run by hand
   on some tests while they were written.
