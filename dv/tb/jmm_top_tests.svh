@@ -20,7 +20,8 @@ class jmm_top_tests;
       return 1;
       default:
       return merge_tests.has_test(name) || time_tests.has_test(name) ||
-          jmm_egress_tests::has_test(name) || jmm_gate_fit_tests::has_test(name);
+          jmm_egress_tests::has_test(name) || jmm_gate_fit_tests::has_test(name) ||
+          jmm_review_tests::has_test(name);
     endcase
   endfunction
 
@@ -50,6 +51,10 @@ class jmm_top_tests;
       else if (jmm_gate_fit_tests::has_test(name)) begin
         jmm_gate_fit_tests fit_tests = new(env);
         fit_tests.run(name);
+      end
+      else if (jmm_review_tests::has_test(name)) begin
+        jmm_review_tests review_tests = new(env);
+        review_tests.run(name);
       end
       else if (jmm_cover_tests::has_test(name)) begin
         jmm_cover_tests cover_tests = new(env);
