@@ -239,6 +239,15 @@ class jmm_review_tests;
                    "%s: GATE_STATUS %08h read in cycle %0d, step in cycle %0d: hold 0 and only the pending bit expected until cycle %0d (recomputed t_ch %0d ns)",
                    test_name, value, a, e, rise, t_moved));
       end
+      while (jmm_now() < rise - 5020) begin
+        env.cycles(5000);
+        read_status(value, a);
+        reads++;
+        if (value[3] != 0 || value[2:0] != 3'b001)
+          env.fail($sformatf(
+                   "%s: GATE_STATUS %08h read in cycle %0d, step in cycle %0d: hold 0 and only the pending bit expected until cycle %0d (recomputed t_ch %0d ns)",
+                   test_name, value, a, e, rise, t_moved));
+      end
       wait_until(rise - 20 + pass);
       while (jmm_now() < rise + 20) begin
         read_status(value, a);
@@ -267,9 +276,8 @@ class jmm_review_tests;
   endtask
 
   // GATE_STATUS[2] AROUND A STEP AND THE RESTART
-  // Bit 2 reads 0 before the step (cycle e), 1 from e + 1 through the cycle
-  // c_e in which the gate walker enters the restarted list, and 0 from
-  // c_e + 2. The cycles e and c_e + 1 are left open.
+  // Bit 2 reads 1 from e + 1, with e the first cycle after the step, and 0
+  // again from c_e + 2, with c_e the first cycle at the restart time.
   task gate_status_step_cycles();
     bit [7:0] gates[] = '{8'hFF, 8'h0F};
     bit [1:0] ops[] = '{JMM_GCL_OP_SET, JMM_GCL_OP_SET};
@@ -324,9 +332,9 @@ class jmm_review_tests;
       end
     end
     for (int k = -3; k < 14; k++)
-      check(covered_step.exists(k), $sformatf("no GATE_STATUS read in cycle e %+0d", k));
+      check(covered_step.exists(k), $sformatf("no GATE_STATUS read %0d cycles from e", k));
     for (int k = -14; k < 14; k++)
-      check(covered_restart.exists(k), $sformatf("no GATE_STATUS read in cycle c_e %+0d", k));
+      check(covered_restart.exists(k), $sformatf("no GATE_STATUS read %0d cycles from c_e", k));
     $display("%s: %0d GATE_STATUS reads, %0d wrong", test_name, reads, mismatches);
     env.reg_write(JMM_REG_GATE_CTRL, 0);
   endtask
@@ -334,13 +342,12 @@ class jmm_review_tests;
   function void status_expect(bit [31:0] value, longint a, longint e, longint c_restart,
                               ref int mismatches);
     bit expected;
-    if (a == e || a == c_restart + 1) return;
-    expected = a > e && a <= c_restart;
+    expected = a > e && a <= c_restart + 1;
     if (value[2] == expected && value[1] == 1 && value[0] == 0) return;
     mismatches++;
     if (mismatches <= 5)
       env.fail($sformatf(
-               "%s: GATE_STATUS %08h read in cycle %0d, step in cycle e = %0d, restart entered in cycle c_e = %0d: bit 2 = %0d and bit 1 = 1 expected",
+               "%s: GATE_STATUS %08h read in cycle %0d, step in cycle e = %0d, restart entered in cycle c_e = %0d: bit 2 = %0d and bit 1 = 1 expected, bit 2 set from e + 1 to c_e + 1",
                test_name, value, a, e, c_restart, expected));
   endfunction
 
