@@ -42,6 +42,9 @@ class jmm_fit_model;
   longint loose_to[$];
   longint hold_loose_from[$];  // times whose hold is left open, around switches
   longint hold_loose_to[$];
+  longint cap_from[$];  // cycles of a change or restart computation
+  longint cap_to[$];
+  longint cap_ns[$];  // T_req + G or T_new + G, the latest next close then
 
   function new(jmm_time_model clock);
     this.clock = clock;
@@ -116,10 +119,28 @@ class jmm_fit_model;
     end
   endfunction
 
-  // A change switching at t_ch. The hold of the last advance before it is left open.
-  function void change(jmm_gate_list list, longint t_change);
-    hold_loose(t_change - 2 * hold_advance, t_change + EdgeNs);
+  // A change switching at t_ch. The hold of the last advance before it is
+  // left open, except before a first list.
+  function void change(jmm_gate_list list, longint t_change, bit first_list = 0);
+    if (!first_list) hold_loose(t_change - 2 * hold_advance, t_change + EdgeNs);
     walk(list, t_change);
+  endfunction
+
+  // A change or restart time computed from T_req or T_new in 'cycle'. The
+  // cap holds for the 92 cycles of the computation, taken two short at
+  // either end.
+  function void computing(longint cycle, longint guard);
+    cap_from.push_back(cycle + 1);
+    cap_to.push_back(cycle + 90);
+    cap_ns.push_back(ns(cycle) + guard);
+  endfunction
+
+  // Whether a computation ends between two cycles, so the first eligible
+  // cycle is not exact
+  function bit cap_ends_between(longint from, longint to);
+    if (!gate_built) return 0;
+    foreach (cap_to[i]) if (cap_to[i] >= from - 8 && cap_to[i] <= to + 8) return 1;
+    return 0;
   endfunction
 
   // EVALUATION
@@ -181,10 +202,20 @@ class jmm_fit_model;
     return ns(cycle) + PipelineNs + jmm_gate_model::wire_ns(length);
   endfunction
 
+  // Next close as the fit check may take it, the computation cap included
+  function longint capped_close(int cls, longint cycle);
+    longint close = next_close(cls, cycle);
+    if (!gate_built) return close;
+    foreach (cap_from[i])
+    if (cycle >= cap_from[i] && cycle <= cap_to[i] && (close < 0 || cap_ns[i] < close))
+      close = cap_ns[i];
+    return close;
+  endfunction
+
   function bit eligible(int cls, int length, longint cycle);
     longint close;
     if (!gates_at(cycle) [cls]) return 0;
-    close = next_close(cls, cycle);
+    close = capped_close(cls, cycle);
     return close < 0 || end_ns(length, cycle) <= close;
   endfunction
 
@@ -198,6 +229,7 @@ class jmm_fit_model;
       next = segments[i].first_cycle;
       break;
     end
+    foreach (cap_to[i]) if (cap_to[i] + 1 > cycle && (next < 0 || cap_to[i] + 1 < next)) next = cap_to[i] + 1;
     if (index + 1 < segment.events.size()) begin
       longint from = cycle - 1 > segment.first_cycle ? cycle - 1 : segment.first_cycle;
       longint entry = first_cycle(segment.events[index+1].t, from) + 1;

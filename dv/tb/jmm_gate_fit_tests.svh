@@ -26,6 +26,7 @@ class jmm_gate_fit_tests;
   int next_unjudged;
   int refused_first;  // lone probes not eligible when presented
   int taken_first;  // lone probes eligible when presented
+  int computed_waits;  // lone probes eligible from the end of a computation
   int waits_checked;
   longint wait_worst;
   int status_reads;
@@ -216,7 +217,8 @@ class jmm_gate_fit_tests;
     settle(request_cycle);
     request_ns = fit.ns(request_cycle + 1);
     change_at = jmm_gate_model::change_time(request_ns, admin.base, admin.cycle_time);
-    fit.change(admin, change_at);
+    fit.computing(request_cycle + 1, Guard);
+    fit.change(admin, change_at, oper == null);
     pending_list = admin;
     if (restart_at >= 0 && change_at <= restart_at) restart_at = -1;
   endtask
@@ -228,12 +230,13 @@ class jmm_gate_fit_tests;
     settle(e);
     restart_at = -1;
     fit.loose(e - 2, e + 4);
+    fit.computing(e, Guard);
     if (pending_list != null)
       change_at = jmm_gate_model::change_time(t_new, pending_list.base, pending_list.cycle_time);
     if (oper == null) begin
       if (pending_list != null) begin
         void'(fit.begin_segment(e, admin_states));
-        fit.change(pending_list, change_at);
+        fit.change(pending_list, change_at, 1);
       end
       return;
     end
@@ -287,6 +290,7 @@ class jmm_gate_fit_tests;
 
     // Taken only if open and fitting two cycles before
     if (fit.checked(c)) begin
+      longint capped = fit.capped_close(cls, c);
       p.close = fit.next_close(cls, c);
       if (!fit.gates_at(c) [cls])
         env.fail($sformatf(
@@ -301,7 +305,7 @@ class jmm_gate_fit_tests;
                      c
                  )
                  ));
-      else if (p.close >= 0 && fit.end_ns(length, c) > p.close)
+      else if (capped >= 0 && fit.end_ns(length, c) > capped)
         env.fail($sformatf(
                  "%s: %s taken in cycle %0d; in cycle %0d it ends at E = %0d ns, after the close of class %0d at %0d ns",
                  test_name,
@@ -314,16 +318,19 @@ class jmm_gate_fit_tests;
                      length, c
                  ),
                  cls,
-                 p.close
+                 capped
                  ));
     end
 
     // A lone frame is taken two cycles after it first becomes eligible
     if (p.lone && fit.checked_between(f.head_cycle - 1, taken)) begin
       longint first = fit.first_eligible(cls, length, f.head_cycle, taken + 200_000);
-      if (first == f.head_cycle) taken_first++;
+      // The end of a computation is known to a few cycles only, so such a
+      // frame is held to the close alone.
+      if (fit.cap_ends_between(first, first)) computed_waits++;
+      else if (first == f.head_cycle) taken_first++;
       else refused_first++;
-      if (first + 2 != taken)
+      if (!fit.cap_ends_between(first, first) && first + 2 != taken)
         env.fail($sformatf(
                  "%s: %s taken in cycle %0d (%0d ns), first eligible in cycle %0d (%0d ns), so taken in cycle %0d expected",
                  test_name,
@@ -464,8 +471,8 @@ class jmm_gate_fit_tests;
                  ));
     end
     $display(
-        "GATE_FIT %s: %0d probes, lone ones %0d eligible when presented and %0d refused first, %0d ends checked against closes, %0d express waits checked (worst %0d cycles), %0d GATE_STATUS reads (%0d wrong)",
-        test_name, probes.size(), taken_first, refused_first, wire_checked, waits_checked,
+        "GATE_FIT %s: %0d probes, lone ones %0d eligible when presented, %0d refused first and %0d waiting for a computation, %0d ends checked against closes, %0d express waits checked (worst %0d cycles), %0d GATE_STATUS reads (%0d wrong)",
+        test_name, probes.size(), taken_first, refused_first, computed_waits, wire_checked, waits_checked,
         wait_worst, status_reads, status_wrong);
     if (has_gate && expect_refusals)
       check(refused_first > 0, {test_name, ": no probe was refused at first"});
@@ -514,7 +521,48 @@ class jmm_gate_fit_tests;
     wait_probe(p);
     repeat (10) random_probe("list from reset");
 
+    hold_before_start();
     for (int round = 0; round < 6; round++) early_round(round);
+  endtask
+
+  // Hold before a list's start follows the Hold formula: with entry 0
+  // SetGateStates of 64 ns and entry 1 Set-And-Hold-MAC, hold rises
+  // HOLD_ADVANCE = 128 ns before entry 1, 64 ns before the start.
+  task hold_before_start();
+    jmm_gate_list list = make_list(0, 2000);
+    longint rise_cycle = -1;
+    longint last_low = -1;
+    longint expected;
+    list.add(8'h01, JMM_GCL_OP_SET, 64);
+    list.add(8'h02, JMM_GCL_OP_HOLD, 936);
+    list.add(8'h04, JMM_GCL_OP_RELEASE, 1000);
+    disable_gate();
+    env.reg_write(JMM_REG_GATE_HOLD_ADVANCE, 128);
+    fit.hold_advance = 128;
+    start_list(list, 1500 + $urandom_range(2500, 0), 8'h00);
+    expected = cycle_at(change_at - 64) + 1;
+    while (now_ns() < change_at + 100) begin
+      bit [31:0] value;
+      env.reg_read(JMM_REG_GATE_STATUS, value);
+      if (fit.ns(apb.access_cycle) < change_at - 300) continue;
+      if (value[3] && rise_cycle < 0) rise_cycle = apb.access_cycle;
+      if (!value[3] && rise_cycle < 0) last_low = apb.access_cycle;
+    end
+    $display("%s: list from %0d ns with hold at entry 1, hold read low in cycle %0d (%0d ns) and set in cycle %0d (%0d ns), due in cycle %0d (%0d ns)",
+             test_name, change_at, last_low, fit.ns(last_low), rise_cycle, fit.ns(rise_cycle),
+             expected, fit.ns(expected));
+    if (has_gate)
+      check(rise_cycle >= expected && rise_cycle <= expected + 4 && last_low < expected, $sformatf(
+            "%s: hold before the list at %0d ns read low in cycle %0d and set in cycle %0d, rises in cycle %0d (64 ns before the start)",
+            test_name,
+            change_at,
+            last_low,
+            rise_cycle,
+            expected
+            ));
+    else check(rise_cycle < 0, {test_name, ": hold set without the gate"});
+    wait_ns(change_at + 300);
+    repeat (3) random_probe("list with hold at entry 1");
   endtask
 
   // A list started at base with the time just after zero and the gate enabled anew
@@ -613,6 +661,7 @@ class jmm_gate_fit_tests;
         repeat (2) near_round(distances[i], kind);
       end
     end
+    env.drain(200000, {test_name, " traffic"});
     env.reg_write(JMM_REG_MAX_FRAME_LEN, JMM_MAX_FRAME_LEN_RESET);
     env.cfg.max_frame_octets = JMM_MAX_FRAME_LEN_RESET;
     env.rx_env.model_rx.max_frame_len = JMM_MAX_FRAME_LEN_RESET;
@@ -730,6 +779,12 @@ class jmm_gate_fit_tests;
     wait_ns(change_at + 2 * Lookahead + 1000);
     for (int round = 0; round < 10; round++) restart_round(round);
     for (int round = 0; round < 6; round++) change_in_wait(round);
+    // a base 50 ms back, so the backward steps keep it in the past
+    write_list(admin_close_list(now_ns() - 50_000_000));
+    request();
+    wait_ns(change_at + 2000);
+    for (int round = 0; round < 6; round++) backward_round(round);
+    env.drain(200000, {test_name, " traffic"});
     env.reg_write(JMM_REG_MAX_FRAME_LEN, JMM_MAX_FRAME_LEN_RESET);
     env.cfg.max_frame_octets = JMM_MAX_FRAME_LEN_RESET;
     env.rx_env.model_rx.max_frame_len = JMM_MAX_FRAME_LEN_RESET;
@@ -756,6 +811,34 @@ class jmm_gate_fit_tests;
               "%0d ns before the restart, %s", lead, lead >= need ? "fitting" : "not fitting"));
     wait_probe(p);
     write_admin_states(8'h00);
+  endtask
+
+  function jmm_gate_list admin_close_list(longint base);
+    jmm_gate_list list = make_list(base, 2 * HalfCycle);
+    list.add(8'h7F, JMM_GCL_OP_SET, HalfCycle);
+    list.add(8'hFF, JMM_GCL_OP_SET, HalfCycle);
+    return list;
+  endfunction
+
+  // A backward step of about 1 ms with GATE_ADMIN_STATES 0xFF, written before
+  // the step, and entry 0 0x7F: the restart closes class 7.
+  task backward_round(int round);
+    int length = round < 2 ? 3000 : $urandom_range(6000, 1500);
+    longint need = jmm_gate_model::wire_ns(length) + 31;
+    bit fits = round % 3 == 2;
+    longint lead;
+    jmm_fit_probe p;
+    write_admin_states(8'hFF);
+    step_to_restart(-64'd1_000_000, $urandom_range(5000, 3000));
+    $display("%s: backward step to %0d ns, restart at %0d ns", test_name, fit.ns(jmm_now() + 5),
+             restart_at);
+    env.cycles(120);
+    lead = fits ? need + $urandom_range(300, 30) : $urandom_range(need - 30, 100);
+    if (restart_at - lead < now_ns() + 60) lead = restart_at - now_ns() - 60;
+    p = probe(7, length, cycle_at(restart_at - lead), 1, $sformatf(
+              "%0d ns before the restart after a backward step, %s", lead, lead >= need ?
+              "fitting" : "not fitting"));
+    wait_probe(p);
   endtask
 
   task change_in_wait(int round);
@@ -821,6 +904,61 @@ class jmm_gate_fit_tests;
     foreach (offsets[i]) step_round(offsets[i], lags[i], shapes[i%5]);
     step_round(400, 2, 0);
     env.cfg.check_wait_bound = 0;
+    env.reg_write(JMM_REG_MAX_FRAME_LEN, 9000);
+    env.cfg.max_frame_octets = 9000;
+    env.rx_env.model_rx.max_frame_len = 9000;
+    for (int round = 0; round < 8; round++) compute_round(round, list);
+    env.drain(200000, {test_name, " traffic"});
+    env.reg_write(JMM_REG_MAX_FRAME_LEN, JMM_MAX_FRAME_LEN_RESET);
+    env.cfg.max_frame_octets = JMM_MAX_FRAME_LEN_RESET;
+    env.rx_env.model_rx.max_frame_len = JMM_MAX_FRAME_LEN_RESET;
+  endtask
+
+  // A change requested with every gate open, to a list whose entry 0 closes
+  // class 7. In even rounds t_ch = T_req + G, and a class 7 frame presented
+  // while t_ch is computed runs past it. In odd rounds t_ch lies 20 us
+  // further, and the frame runs past T_req + G only, which caps the next
+  // close until t_ch is computed.
+  task compute_round(int round, jmm_gate_list open_list);
+    bit far = round % 2;
+    jmm_gate_list list = make_list(0, 5000);
+    int length = round < 2 ? 3000 : $urandom_range(3500, 2000);
+    longint lead = $urandom_range(300, 40);
+    longint ahead = far ? 20_000 : 0;
+    jmm_fit_probe p;
+    list.add(8'h7F, JMM_GCL_OP_SET, 2000);
+    list.add(8'hFF, JMM_GCL_OP_SET, 3000);
+    write_list(list);
+    list.base = now_ns() + 60 + Guard + ahead;
+    env.reg_write(JMM_REG_GATE_ADMIN_BASE_NS, 32'(list.base % Second));
+    env.reg_write(JMM_REG_GATE_ADMIN_BASE_SL, 32'(list.base / Second));
+    env.reg_write(JMM_REG_GATE_ADMIN_BASE_SH, 32'((list.base / Second) >> 32));
+    while (fit.ns(jmm_now() + 3) < list.base - ahead - Guard - 12) env.cycles(1);
+    request();
+    p = probe(7, length, cycle_at(request_ns + lead), 1, $sformatf(
+              "%0d ns after a request for %0d ns", lead, change_at - request_ns));
+    $display("%s: change requested at %0d ns for %0d ns, class 7 frame of %0d octets %0d ns after the request",
+             test_name, request_ns, change_at, length, lead);
+    check(change_at == list.base && change_at - request_ns <= Guard + ahead + 16, $sformatf(
+          "%s: change at %0d ns requested at %0d ns, meant for T_req + %0d", test_name, change_at,
+          request_ns, Guard + ahead));
+    wait_probe(p);
+    if (far && has_gate && fit.end_ns(length, p.frame.head_cycle) > request_ns + Guard)
+      check(p.frame.accept_cycle > request_cycle + 90 && p.frame.accept_cycle <= request_cycle + 104,
+            $sformatf(
+            "%s: %s taken in cycle %0d, the change requested in cycle %0d is computed in the 92 cycles after it",
+            test_name,
+            probe_text(
+                p
+            ),
+            p.frame.accept_cycle,
+            request_cycle
+            ));
+    wait_ns(change_at + 2000);
+    open_list.base = now_ns() + Lookahead + 2000;
+    write_list(open_list);
+    request();
+    wait_ns(change_at + 500);
   endtask
 
   // Frames around one step. Shape 0: a preemptable frame two cycles before
