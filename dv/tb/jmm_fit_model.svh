@@ -51,7 +51,9 @@ class jmm_fit_model;
     void'(begin_segment(0, 8'hFF));
   endfunction
 
+  // -1 before the time is known
   function longint ns(longint cycle);
+    if (!clock.known() || cycle < clock.stretches[0].cycle) return -1;
     return longint'(clock.ns_at(cycle));
   endfunction
 
