@@ -47,18 +47,6 @@ Proofs and sign-off
   check at the slow corner see the other corner's latency at the outputs,
   which is optimistic by 36 ps to 116 ps. The budgets must be regenerated
   with ``make budgets`` after an RTL change; nothing flags them as stale.
-* The direct proof of the routed jmm_tas netlist against its RTL
-  (``make eqcheck``, routed part) ended with no answer after 1,352 s, and a
-  second attempt by hand with the same job and the reset named (``rst_n`` low
-  for 2 cycles) ended with no answer after 2,911 s. The other six routed units are proved directly. The routed
-  jmm_tas is proved equal to the netlist its layout started from, which is
-  part of the full-size netlist proved equal to the RTL, so the layout is tied
-  to the RTL through that chain.
-* The gate unit's time registers were narrowed after release 1.0. The port
-  budgets in syn/jmm.sdc were regenerated from that netlist
-  (``make budgets``) and jmm_crc was laid out against them, but the other
-  units' layouts, the equivalence proofs and the gate-level run are those of
-  release 1.0.
 * The receive CRC instance is not laid out on its own. It is the same module
   with the same parameters as the transmit instance, which is laid out. Each
   jmm_crc port budget is the tighter of the two instances', and the jmm_txm
@@ -68,6 +56,11 @@ Proofs and sign-off
 * The gate-level run (``make gls``) takes one test, ``preempt_verify_timestamp``,
   on one seed. The bound checkers refer to RTL internals and are left out of
   it.
+* The class queue proof (``make formal``, ``tas_queue``) checks the underrun
+  mark that a port gap puts on the next beat only while every first beat
+  that the selector may take is valid, which the bridge's rules give. The
+  transmit client keeps its own gap detection beside that mark. At the top
+  level it should never fire on its own, which is argued, not proved.
 * Of the RTL's line and branch points (``make coverage``), a few are not hit
   and none is excluded: an accepted gate-list write that meets a walker read
   of the administrative bank, a walker re-armed while its first read is in
@@ -76,6 +69,42 @@ Proofs and sign-off
 
 Weaknesses
 ----------
+
+* An express frame that fits when it arrives behind an mPacket that cannot
+  be cut can stop fitting before the merge may take it, because its wait
+  (up to the worst case of Express wait) is longer than the 12 cycles of
+  pipeline that the fit check allows. It then waits for its class's next
+  window, which can be a whole list cycle, and the specification starts its
+  wait again there, so the express-wait target does not count it. A frame
+  arriving with a fit margin below the worst case of Express wait at its
+  addFragSize (23 to 47 cycles) is exposed (``express_wait_fit_lost``).
+* The fit check refuses some frames that fit, never the reverse. Where the
+  lookahead walker does not hold the gates in force until a new or restarted
+  list's start (changes and restarts less than M ahead), the start is
+  queued as a close for every class that entry 0 closes, also one already
+  closed before it, which can fill the two-entry queue and set the blind
+  time. A class that administrative writes open and close again before a
+  restart is still given a close at the restart. The bound of a change or
+  restart computation is kept for 5 cycles after the gate walker is armed,
+  and the close queues are used only 4 cycles after the lookahead walker is
+  ahead again. Each of these can refuse a fitting frame for a few cycles.
+* While ``CLASS_EXPRESS`` changes, a class that the other client has just
+  reserved can be held back from a client for one cycle.
+* The bound checker of the express wait sees the merge, not the class ports.
+  After a frame that ended with ``/E/`` or was dropped, it takes instant (b)
+  at the cycle in which the merge takes the tlast beat, one or more cycles
+  after the port accepted it, and overlapping express frames share one run
+  of waiting for instant (a). The testbench's own wait measurement works at
+  the ports and follows the specification exactly.
+* An underrun gap while a preemptable frame is paused is not tested, because
+  the scoreboard does not model it. The random part of
+  ``class_express_switch`` turns off the start-order and cut checks around
+  map changes.
+* The scoreboard accepts a respond mPacket and a new preemptable frame in
+  either order in every case. The order outside the window that the
+  specification leaves free is checked only in ``respond_order_window``, and
+  first beats 8 and 9 cycles after the SMD-V's ``/T/`` word are never reached
+  there, because no first beat is taken while the respond waits.
 
 * The mCRC inverts the last two transmitted octets of the FCS. This follows
   the CRC bit order of IEEE 802.3, Clause 3.2.9, read together with the
