@@ -149,16 +149,16 @@ module jmm_tas_change (
           borrow_q   <= x_ns_q < base_ns_q;
           state_q    <= ST_DIFF;
         end
+        // A base ahead is the start as it stands. The remainder still runs, so every job takes
+        // the same number of cycles and the fit check's guard bound covers the whole of it.
         ST_DIFF: begin
           if (base_ahead) begin
             start_sec <= base_sec_q;
             start_ns  <= base_ns_q;
-            state_q   <= ST_SHIFT;
-          end else begin
-            s_q     <= x_sec_q - base_sec_q - {47'd0, borrow_q};
-            n_q     <= {1'b0, x_ns_q} - {1'b0, base_ns_q} + (borrow_q ? {1'b0, NS_SEC} : 31'd0);
-            state_q <= ST_BORROW;
           end
+          s_q     <= x_sec_q - base_sec_q - {47'd0, borrow_q};
+          n_q     <= {1'b0, x_ns_q} - {1'b0, base_ns_q} + (borrow_q ? {1'b0, NS_SEC} : 31'd0);
+          state_q <= ST_BORROW;
         end
         ST_BORROW: begin
           scale_q      <= 30'd0;
@@ -212,13 +212,13 @@ module jmm_tas_change (
           state_q <= ST_ADD;
         end
         ST_ADD: begin
-          start_ns <= sum_ns;
-          carry_q  <= sum_carry;
-          state_q  <= ST_CARRY;
+          if (!base_ahead) start_ns <= sum_ns;
+          carry_q <= sum_carry;
+          state_q <= ST_CARRY;
         end
         ST_CARRY: begin
-          start_sec <= x_sec_q + {47'd0, carry_q};
-          state_q   <= ST_SHIFT;
+          if (!base_ahead) start_sec <= x_sec_q + {47'd0, carry_q};
+          state_q <= ST_SHIFT;
         end
 
         // shifted switch times of the hold and lookahead walkers

@@ -281,14 +281,21 @@ module jmm_tas_gate (
   // of the request, step or lag plus the guard, and the fit check may take that as a close.
   // The first of these times is kept until the gate walker has compared the armed start with
   // its next event, which takes up to five cycles after the arm while it works out an end.
+  // Once nothing is left to compute, the bound moves to the armed start in the cycle after the
+  // arm, so the computation's bound ends with it. A request in those cycles takes the first
+  // time back, because its own start can come before the armed one.
   reg         guard_valid_q;
+  reg         guard_moved_q;  // bound holds the armed start
   reg  [ 4:0] guard_arm_q;  // gate walker armed in one of the last five cycles
   reg  [ 1:0] guard_epoch_q;
   reg  [29:0] guard_ns_q;
+  reg  [ 1:0] guard_base_epoch_q;
+  reg  [29:0] guard_base_ns_q;
   wire [29:0] guard_sum_ns;
   wire        guard_sum_carry;
-  wire        guard_busy = need_change_q || need_restart_q || job_start || calc_busy || calc_done ||
-      change_go_q || change_defer_q || arm[GATE] || guard_arm_q != 5'd0;
+  wire        guard_computing = need_change_q || need_restart_q || job_start || calc_busy ||
+      calc_done || change_go_q || change_defer_q;
+  wire        guard_busy = guard_computing || arm[GATE] || guard_arm_q != 5'd0;
 
   jmm_tas_add_ns #(
       .STAGES(0)
@@ -302,23 +309,41 @@ module jmm_tas_gate (
 
   wire guard_set = step ? (tas_gate_running || tas_gate_pending || request) :
       ((request || lag_restart) && !guard_valid_q);
+  wire guard_back = !step && (request || lag_restart) && guard_valid_q && guard_moved_q;
+  wire guard_move = guard_valid_q && guard_arm_q[0] && !guard_computing && !guard_set &&
+      !guard_back;
+
+  // A start two seconds or more ahead cannot be read from the low bits of its seconds, and it
+  // lies beyond every distance the fit check keeps, so the bound is dropped instead.
+  wire guard_far = arm_sec[GATE] > tsu_time_sec + 48'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guard_valid_q <= 1'b0;
+      guard_moved_q <= 1'b0;
       guard_arm_q   <= 5'd0;
     end else begin
       guard_arm_q <= {guard_arm_q[3:0], arm[GATE]};
       if (!csr_gate_enable) guard_valid_q <= 1'b0;
       else if (guard_set) guard_valid_q <= 1'b1;
-      else if (!guard_busy) guard_valid_q <= 1'b0;
+      else if (!guard_busy || (guard_move && guard_far)) guard_valid_q <= 1'b0;
+      if (guard_set || guard_back) guard_moved_q <= 1'b0;
+      else if (guard_move) guard_moved_q <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (guard_set) begin
-      guard_epoch_q <= tsu_time_sec[1:0] + {1'b0, guard_sum_carry};
-      guard_ns_q    <= guard_sum_ns;
+      guard_base_epoch_q <= tsu_time_sec[1:0] + {1'b0, guard_sum_carry};
+      guard_base_ns_q    <= guard_sum_ns;
+      guard_epoch_q      <= tsu_time_sec[1:0] + {1'b0, guard_sum_carry};
+      guard_ns_q         <= guard_sum_ns;
+    end else if (guard_back) begin
+      guard_epoch_q <= guard_base_epoch_q;
+      guard_ns_q    <= guard_base_ns_q;
+    end else if (guard_move) begin
+      guard_epoch_q <= arm_sec[GATE][1:0];
+      guard_ns_q    <= arm_ns[GATE];
     end
   end
 
