@@ -379,6 +379,7 @@ module jmm_tas_gate_chk (
     input logic [29:0] arm_ns          [0:2],
     input logic        guard_set,
     input logic        guard_valid_q,
+    input logic        guard_moved_q,
     input logic [47:0] calc_sec,
     input logic [29:0] calc_ns,
     input logic        calc_hold_borrow,
@@ -622,6 +623,13 @@ module jmm_tas_gate_chk (
       whole_ns(arm_sec[GATE], arm_ns[GATE]) >=
       whole_ns(guard_base_q[77:30], guard_base_q[29:0]) + JMM_GATE_GUARD_NS)
   else $error("gate walker armed with a start before the guard bound");
+
+  // The bound moves to the armed start only once nothing is computed, so every job runs under
+  // the request, step or lag time plus the guard.
+  a_guard_during_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    calc_busy && csr_gate_enable && !tsu_time_step |-> guard_valid_q && !guard_moved_q)
+  else $error("start time computed without the guard bound of its request, step or lag");
 
 endmodule
 
