@@ -283,7 +283,8 @@ module jmm_tas_gate (
   // its next event, which takes up to five cycles after the arm while it works out an end.
   // Once nothing is left to compute, the bound moves to the armed start in the cycle after the
   // arm, so the computation's bound ends with it. A request in those cycles takes the first
-  // time back, because its own start can come before the armed one.
+  // time back, because its own start can come before the armed one, and a request or lag in
+  // the last cycle of the bound keeps it.
   reg         guard_valid_q;
   reg         guard_moved_q;  // bound holds the armed start
   reg  [ 4:0] guard_arm_q;  // gate walker armed in one of the last five cycles
@@ -295,7 +296,8 @@ module jmm_tas_gate (
   wire        guard_sum_carry;
   wire        guard_computing = need_change_q || need_restart_q || job_start || calc_busy ||
       calc_done || change_go_q || change_defer_q;
-  wire        guard_busy = guard_computing || arm[GATE] || guard_arm_q != 5'd0;
+  wire        guard_busy = guard_computing || request || lag_restart || arm[GATE] ||
+      guard_arm_q != 5'd0;
 
   jmm_tas_add_ns #(
       .STAGES(0)
@@ -310,8 +312,8 @@ module jmm_tas_gate (
   wire guard_set = step ? (tas_gate_running || tas_gate_pending || request) :
       ((request || lag_restart) && !guard_valid_q);
   wire guard_back = !step && (request || lag_restart) && guard_valid_q && guard_moved_q;
-  wire guard_move = guard_valid_q && guard_arm_q[0] && !guard_computing && !guard_set &&
-      !guard_back;
+  wire guard_move = guard_valid_q && guard_arm_q[0] && !guard_computing && !step && !request &&
+      !lag_restart;
 
   // A start two seconds or more ahead cannot be read from the low bits of its seconds, and it
   // lies beyond every distance the fit check keeps, so the bound is dropped instead.
