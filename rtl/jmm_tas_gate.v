@@ -315,9 +315,11 @@ module jmm_tas_gate (
   wire guard_move = guard_valid_q && guard_arm_q[0] && !guard_computing && !step && !request &&
       !lag_restart;
 
-  // A start two seconds or more ahead cannot be read from the low bits of its seconds, and it
-  // lies beyond every distance the fit check keeps, so the bound is dropped instead.
-  wire guard_far = arm_sec[GATE] > tsu_time_sec + 48'd1;
+  // A start two seconds or more after the previous cycle's cannot be read from the low bits of
+  // its seconds, and it lies beyond every distance the fit check keeps, so the bound is dropped
+  // instead. The difference is taken from registers, away from the time unit's fan-out.
+  wire [47:0] guard_ahead_sec = arm_sec[GATE] - time_prev_sec_q;
+  wire        guard_far = |guard_ahead_sec[47:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
