@@ -318,8 +318,7 @@ module jmm_tas_gate (
   // A start two seconds or more after the previous cycle's cannot be read from the low bits of
   // its seconds, and it lies beyond every distance the fit check keeps, so the bound is dropped
   // instead. The difference is taken from registers, away from the time unit's fan-out.
-  wire [47:0] guard_ahead_sec = arm_sec[GATE] - time_prev_sec_q;
-  wire        guard_far = |guard_ahead_sec[47:1];
+  wire guard_far = arm_sec[GATE] - time_prev_sec_q > 48'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
