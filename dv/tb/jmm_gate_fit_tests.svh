@@ -482,8 +482,8 @@ class jmm_gate_fit_tests;
 
   // A lone probe of a class that the schedule opens again, presented after a
   // random pause, and waited for
-  task random_probe(string what);
-    bit [7:0] classes = has_gate ? fit.classes_ahead(jmm_now(), 30_000) : 8'hFF;
+  task random_probe(string what, bit [7:0] allowed = 8'hFF);
+    bit [7:0] classes = (has_gate ? fit.classes_ahead(jmm_now(), 30_000) : 8'hFF) & allowed;
     int choices[$];
     jmm_fit_probe p;
     for (int k = 0; k < 8; k++) if (classes[k]) choices.push_back(k);
@@ -562,7 +562,9 @@ class jmm_gate_fit_tests;
             ));
     else check(rise_cycle < 0, {test_name, ": hold set without the gate"});
     wait_ns(change_at + 300);
-    repeat (3) random_probe("list with hold at entry 1");
+
+    // Class 0 is open for 64 ns only, which no frame fits
+    repeat (3) random_probe("list with hold at entry 1", 8'h06);
   endtask
 
   // A list started at base with the time just after zero and the gate enabled anew
