@@ -196,8 +196,11 @@ stream once and in order, with its data, keep, last and user fields. The
 method is the FIFO's: a reference count of beats held and one followed beat.
 The properties also state that beats are taken from at most one class in a
 cycle, that the queue never holds more than its four beats and that the
-client ``tvalid`` is high exactly while a beat is held. Helper assertions on
-the queue pointers and valid bits close the induction.
+client ``tvalid`` is high exactly while a beat is held. A gap at a class port
+(ready without a valid beat inside a frame) must mark the next beat taken from
+that class, and no other beat. This is proved only while every first beat
+that the selector may take is valid, which the bridge's rules give. Helper
+assertions on the queue pointers and valid bits close the induction.
 
 Assumptions: reset in the first cycle only. The class streams are free in
 every cycle, which covers every AXI4-Stream behavior at the class ports.
@@ -221,7 +224,9 @@ Properties:
 * ``p_wait_bound``: an express frame has its ``/S/`` word on the wire at most
   ``(64*(1+afs) + 86)/8`` cycles, rounded up, plus 12 after the later of its
   instant (a) and the cycle after the previous express ``/T/``, that is 31,
-  39, 47 and 55 cycles for afs 0 to 3;
+  39, 47 and 55 cycles for afs 0 to 3. After an express frame that ended
+  with ``/E/`` the wait counts from instant (a), because in this harness the
+  previous frame's tlast beat is always taken before the next instant (a);
 * ``p_wait_worst`` (wait jobs only): the same wait is at most the worst case
   of the design, 8 cycles less than the bound (23, 31, 39 and 47 cycles). The
   specification counts a longer wait as a fault even where it meets the
