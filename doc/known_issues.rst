@@ -64,8 +64,20 @@ Proofs and sign-off
 * Of the RTL's line and branch points (``make coverage``), a few are not hit
   and none is excluded: an accepted gate-list write that meets a walker read
   of the administrative bank, a walker re-armed while its first read is in
-  flight, and ``MAX_FRAME_LEN`` below 4, which is outside the specification.
-  The first two are probably unreachable, which is not proved.
+  flight, and three arms of the fit check's order of a queued close against
+  a new list's start (a start or a close two seconds or more from the time,
+  and a close in another second than the start). The first two are probably
+  unreachable, which is not proved. The third needs a change or restart less
+  than M ahead whose start lies in another second than a queued close, which
+  no test sets up.
+* The direct proof of the routed jmm_tas netlist against its RTL
+  (``make eqcheck``, routed part) ended with no answer after 1,362 s (exit 2).
+  On the layout of an earlier RTL of the same gate it was proved in 72 s, and
+  two attempts on the release 1.0 layout gave no answer either. The routed
+  jmm_tas is proved equal to the netlist its layout started from, which is
+  part of the full-size netlist proved equal to the RTL, so the layout is tied
+  to the RTL through that chain. The other six routed units are proved
+  directly.
 
 Weaknesses
 ----------
