@@ -541,8 +541,9 @@ The specifications were changed after the egress, class selection and fit
 check mends, and the changed sentences were reviewed by a reviewer who had
 no part in them and was given the requirements and the two specifications.
 The reviewer worked cases through the new sentences and found the points
-below (SC-1 to SC-17). Every fix is in the specification, and none needed an
-RTL change beyond the mends it reviewed.
+below (SC-1 to SC-17). Every fix is in the specification. The test written
+for SC-2 also found a design fault, a change time computed in fewer cycles
+than the specification gives, after which the bound was dropped too early.
 
 .. list-table::
    :header-rows: 1
@@ -578,9 +579,12 @@ RTL change beyond the mends it reviewed.
      - The bound is a rule of its own that holds whatever the lookahead
        walker's state, with ``T_lag + G`` for a lag restart. The step from
        ``GATE_ADMIN_STATES`` to entry 0 at the first list and at a restart is
-       a close.
+       a close. The change unit runs every computation for its full 92
+       cycles, and the bound holds until the gate walker has the start.
      - ``gate_fit_step_compute``, ``gate_fit_restart_close``
-     - SC2_COVER
+     - ``gate_fit_step_compute`` (the bound after a request and after a
+       step), ``gate_fit_restart_close`` (the close at a restart after a
+       backward step); a lag restart's bound is not tested
    * - SC-3
      - With instant (a) taken from the last run before the first beat, an
        express frame eligible for one cycle gave two readings of whether it
@@ -637,7 +641,8 @@ RTL change beyond the mends it reviewed.
      - medium
      - The order within that window is free.
      - ``respond_order_window``
-     - SC9_COVER
+     - ``respond_order_window`` (first beats 3 cycles before to 7 after the
+       SMD-V's ``/T/`` word)
    * - SC-10
      - The one cycle added to a start after ``/E/`` read as added after any
        idle time, against the idle-link latency.
@@ -663,7 +668,7 @@ RTL change beyond the mends it reviewed.
      - medium
      - Hold follows the hold formula from ``HOLD_ADVANCE`` before the start.
      - ``hold_before_first_list``
-     - SC12_COVER
+     - ``hold_before_first_list``, ``gate_fit_early_list``
    * - SC-13
      - A time step while the first list was pending and its hold had risen
        left ``pending_holds`` set, which would hold preemptable traffic until
@@ -671,14 +676,14 @@ RTL change beyond the mends it reviewed.
      - medium
      - ``pending_holds`` is cleared at every time step.
      - ``step_clears_pending_hold``
-     - SC13_COVER
+     - ``step_clears_pending_hold``
    * - SC-14
      - The new rule that a write is in force from the next cycle disagreed
        with increment writes, which apply from w + 2.
      - medium
      - The rule names the time registers as the exception.
      - ``time_incr_write_cycle``
-     - SC14_COVER
+     - ``time_incr_write_cycle``
    * - SC-15
      - The first and last cycle in which ``GATE_STATUS[2]`` reads 1 after a
        time step were not given.
@@ -686,7 +691,7 @@ RTL change beyond the mends it reviewed.
      - From e + 1 to the cycle after the gate walker enters the restarted or
        new list.
      - ``gate_status_step_cycles``
-     - SC15_COVER
+     - ``gate_status_step_cycles``
    * - SC-16
      - The front buffer sentence of the replication block said the host is
        held only when the buffer is full, against zero completion and R-TAG
