@@ -108,6 +108,16 @@ def tighter(direction, late, times):
     return max(times) if latest else min(times)
 
 
+def tightest(direction, pairs):
+    """Late and early figures of a pin from several (late, early) pairs, None where none is
+    timed."""
+    figure = []
+    for index, late in ((0, True), (1, False)):
+        times = [pair[index] for pair in pairs if pair[index] is not None]
+        figure.append(tighter(direction, late, times) if times else None)
+    return tuple(figure)
+
+
 def bracket(values, late):
     """Worst of a port's bits: latest (or earliest) arrival and least slack."""
     timed = [value for value in values if value[3] is not None]
@@ -161,18 +171,13 @@ def main():
     for unit, places in instances.items():
         for pin in {pin for instance, pin in late if instance in places}:
             direction = late[(places[0], pin)][0]
-            figure = []
+            figure = tightest(direction, [own[(place, pin)] for place in places])
             for index, kind in ((0, True), (1, False)):
-                times = [(own[(place, pin)][index], place) for place in places
-                         if own[(place, pin)][index] is not None]
-                if not times:
-                    figure.append(None)
+                if figure[index] is None:
                     continue
-                best = tighter(direction, kind, [time for time, _ in times])
-                figure.append(best)
-                setting = [place for time, place in times if time == best]
+                setting = [place for place in places if own[(place, pin)][index] == figure[index]]
                 setter[kind][(unit, pin)] = setting[0] if len(setting) == 1 else "both places"
-            unit_figure[(unit, pin)] = tuple(figure)
+            unit_figure[(unit, pin)] = figure
 
     figures = {}
     faces_repeated = {}
@@ -193,11 +198,7 @@ def main():
         if direction == "output" and (late[(instance, pin)][2] == "output" or any(
                 UNITS[other] not in repeated for other, _ in facing)):
             shared.append(own[(instance, pin)])
-        figure = []
-        for index, kind in ((0, True), (1, False)):
-            times = [entry[index] for entry in shared if entry[index] is not None]
-            figure.append(tighter(direction, kind, times) if times else None)
-        figures[(instance, pin)] = tuple(figure)
+        figures[(instance, pin)] = tightest(direction, shared)
 
     # PORT GROUPS
     buses = defaultdict(list)
