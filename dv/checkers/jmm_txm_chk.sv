@@ -576,8 +576,22 @@ module jmm_txm_chk (
   // merge cannot see, so such a wait may be measured short by the bridge's
   // queue. Windows that meet a link down or a preemptable frame sent with
   // SMD-E are not judged.
+  //
+  // Frames are kept in stream order and each end goes to its own frame,
+  // because a frame dropped at link down leaves the wait while the frame
+  // before it can still be on the wire. Instant (b) comes only from the
+  // latest frame that left the wait, at its /S/ or at its dropped head.
   localparam int SELECT_LATENCY = 1;
-  localparam int TLAST_SLOTS = 4;
+  localparam int FRAME_SLOTS = 4;
+
+  typedef struct {
+    longint tlast;  // cycle the merge took its tlast beat
+    longint term;  // cycle after its /T/
+    logic   dropped;
+    logic   shown;  // its /S/ was seen
+    logic   ended;
+    logic   cut;  // ended with /E/ or dropped
+  } express_frame_t;
 
   function automatic int express_target(input logic [1:0] afs);
     return (64 * (1 + int'(afs)) + 86 + 7) / 8 + 12;
@@ -586,9 +600,6 @@ module jmm_txm_chk (
   longint cycle_now;
   logic   run_prior;  // express waiting in the judged cycle before
   longint run_start;  // instant (a) of the run
-  longint tlast_cycle  [TLAST_SLOTS];  // express tlast beats taken, frames not yet ended
-  int     tlast_count;
-  logic   tlast_owed;  // an express frame ended with /E/ before the merge took its tlast beat
   logic   previous_known;
   longint previous_end;  // instant (b)
   longint last_void;
@@ -596,6 +607,15 @@ module jmm_txm_chk (
   logic   wait_judged;
   longint wait_length;  // judged cycle to instant (a) or (b), whichever is later
   int     wait_target;
+
+  // Express frames from the oldest not yet closed
+  express_frame_t express_frames[FRAME_SLOTS];  // by stream position modulo FRAME_SLOTS
+  int             frames_closed;  // leading frames ended with instant (b) known
+  int             frames_taken;  // first beats taken by the merge
+  int             tlasts_taken;
+  int             frames_decided;  // frames started or dropped at their head
+  int             frame_left;  // latest frame that left the wait, -1 for none
+  logic           frames_lost;  // an end with no frame to take it, or the slots overrun
 
   always_comb begin
     wait_target = express_target(csr_add_frag_size);
@@ -607,70 +627,123 @@ module jmm_txm_chk (
     longint from;
     longint run_from;
     longint previous;
-    longint slots[TLAST_SLOTS];
     logic   known;
-    logic   owed;
     logic   express_end;
     logic   express_bad_end;
-    int     count;
+    logic   express_drop;
+    logic   matched;
+    logic   closing;
+    logic   lost;
+    int     closed;
+    int     taken;
+    int     tlasts;
+    int     decided;
+    int     left;
+    int     slot;
     int     unsent;
     logic   run;
+    express_frame_t frames[FRAME_SLOTS];
     if (!rst_n) begin
       cycle_now      <= 0;
       run_prior      <= 1'b0;
       run_start      <= 0;
-      tlast_count    <= 0;
-      tlast_owed     <= 1'b0;
+      frames_closed  <= 0;
+      frames_taken   <= 0;
+      tlasts_taken   <= 0;
+      frames_decided <= 0;
+      frame_left     <= -1;
+      frames_lost    <= 1'b0;
       previous_known <= 1'b1;
       previous_end   <= 0;
       last_void      <= 0;
       exp_unsent     <= 0;
       wait_judged    <= 1'b0;
       wait_length    <= 0;
-      for (int slot = 0; slot < TLAST_SLOTS; slot++) tlast_cycle[slot] <= 0;
+      for (int index = 0; index < FRAME_SLOTS; index++) express_frames[index] <= '{default: 0};
     end else begin
       judged = cycle_now - 1;
       previous = previous_end;
       known = previous_known;
-      owed = tlast_owed;
-      count = tlast_count;
+      frames = express_frames;
+      closed = frames_closed;
+      taken = frames_taken;
+      tlasts = tlasts_taken;
+      decided = frames_decided;
+      left = frame_left;
+      lost = frames_lost;
       unsent = exp_unsent;
-      for (int slot = 0; slot < TLAST_SLOTS; slot++) slots[slot] = tlast_cycle[slot];
+      express_drop = txm_events[JMM_TXEV_EXP_DROP];
       express_bad_end = txm_events[JMM_TXEV_EXP_ERROR] || txm_events[JMM_TXEV_EXP_UNDERRUN] ||
-          txm_events[JMM_TXEV_EXP_DROP];
+          express_drop;
       express_end = txm_events[JMM_TXEV_EXP_FRAME] || express_bad_end;
 
       // Run of the judged cycle
       run = prior_waiting || exp_unsent != 0 || exp_first_offer;
       run_from = (run && !run_prior) ? judged - SELECT_LATENCY : run_start;
 
-      // Express /S/ in the judged word
+      // Express /S/ in the judged word, the oldest started frame not yet seen
       if (prior_express && unsent != 0) begin
-        unsent = unsent - 1;
-        known  = 1'b0;
+        unsent  = unsent - 1;
+        matched = 1'b0;
+        for (int index = closed; index < decided; index++) begin
+          slot = index % FRAME_SLOTS;
+          if (!matched && !frames[slot].dropped && !frames[slot].shown) begin
+            frames[slot].shown = 1'b1;
+            if (index > left) left = index;
+            matched = 1'b1;
+          end
+        end
+        if (!matched) lost = 1'b1;
       end
 
-      // Tlast beats and frame ends, both in client stream order
+      // Beats taken, heads started or dropped
+      if (exp_take && !exp_in_frame) begin
+        if (taken - closed >= FRAME_SLOTS) lost = 1'b1;
+        frames[taken%FRAME_SLOTS] = '{default: 0};
+        taken++;
+      end
       if (exp_take && tas_exp_tlast) begin
-        if (owed) begin
-          previous = cycle_now;
-          known    = 1'b1;
-          owed     = 1'b0;
-        end else begin
-          if (count < TLAST_SLOTS) slots[count] = cycle_now;
-          count++;
+        frames[tlasts%FRAME_SLOTS].tlast = cycle_now;
+        tlasts++;
+      end
+      if (exp_frame_start || exp_drop_head) begin
+        if (decided >= taken) lost = 1'b1;
+        frames[decided%FRAME_SLOTS].dropped = exp_drop_head;
+        if (exp_drop_head) left = decided;
+        decided++;
+      end
+
+      // A drop ends the oldest dropped frame, any other end the oldest frame on the wire
+      if (express_end) begin
+        matched = 1'b0;
+        for (int index = closed; index < decided; index++) begin
+          slot = index % FRAME_SLOTS;
+          if (!matched && !frames[slot].ended &&
+              (express_drop ? frames[slot].dropped : frames[slot].shown)) begin
+            frames[slot].ended = 1'b1;
+            frames[slot].cut = express_bad_end;
+            frames[slot].term = cycle_now + 1;
+            matched = 1'b1;
+          end
         end
+        if (!matched) lost = 1'b1;
       end
-      if (express_end && count == 0) begin
-        owed  = 1'b1;
-        known = 1'b0;
-      end else if (express_end) begin
-        previous = express_bad_end ? slots[0] : cycle_now + 1;
-        known = 1'b1;
-        for (int slot = 0; slot + 1 < TLAST_SLOTS; slot++) slots[slot] = slots[slot+1];
-        count--;
+
+      // Instant (b) of the latest frame that left the wait
+      if (left >= closed) begin
+        slot  = left % FRAME_SLOTS;
+        known = frames[slot].ended && (!frames[slot].cut || left < tlasts);
+        if (known) previous = frames[slot].cut ? frames[slot].tlast : frames[slot].term;
       end
-      if (exp_drop_head) known = 1'b0;
+
+      // Closed frames leave the slots in stream order
+      closing = 1'b1;
+      for (int index = 0; index < FRAME_SLOTS; index++) begin
+        slot = closed % FRAME_SLOTS;
+        closing = closing && closed < decided && frames[slot].ended &&
+            (!frames[slot].cut || closed < tlasts);
+        if (closing) closed++;
+      end
       unsent = unsent + int'(exp_frame_start);
 
       from = (previous > run_from) ? previous : run_from;
@@ -679,10 +752,14 @@ module jmm_txm_chk (
       run_start <= run_from;
       previous_end <= previous;
       previous_known <= known;
-      tlast_owed <= owed;
-      tlast_count <= count;
+      express_frames <= frames;
+      frames_closed <= closed;
+      frames_taken <= taken;
+      tlasts_taken <= tlasts;
+      frames_decided <= decided;
+      frame_left <= left;
+      frames_lost <= lost;
       exp_unsent <= unsent;
-      for (int slot = 0; slot < TLAST_SLOTS; slot++) tlast_cycle[slot] <= slots[slot];
       if (prior_void) last_void <= judged;
       wait_judged <= run && known && !prior_express && !prior_void && last_void < from;
       wait_length <= judged + 1 - from;
@@ -695,8 +772,8 @@ module jmm_txm_chk (
 
   a_express_wait_tracking :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tlast_count >= 0 && tlast_count <= TLAST_SLOTS && exp_unsent >= 0 && exp_unsent <= 3 &&
-      inactive_frames >= 0 && inactive_frames <= 2)
+      !frames_lost && frames_taken - frames_closed <= FRAME_SLOTS && exp_unsent >= 0 &&
+      exp_unsent <= 3 && inactive_frames >= 0 && inactive_frames <= 2)
   else report("a_express_wait_tracking");
 
   // FRAGMENT RULES

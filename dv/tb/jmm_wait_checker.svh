@@ -32,7 +32,7 @@ class jmm_wait_checker;
   // since the client drains it first.
   function longint queue_instant();
     if (previous == null) return -1;
-    if (previous_cut_short && previous.last_cycle >= 0) return previous.last_cycle + 1;
+    if (previous_cut_short) return previous.last_cycle + 1;
     return previous_end_cycle + 1;
   endfunction
 
@@ -66,6 +66,7 @@ class jmm_wait_checker;
     longint wait_cycles;
     int     afs = cfg.add_frag_size;
     string  text = "";
+    bit     no_tlast = previous != null && previous_cut_short && previous.last_cycle < 0;
     if (cfg.class_express_from > from_cycle && cfg.class_express_from <= f.accept_cycle &&
         !cfg.class_express_before[f.cls] && cfg.class_express[f.cls])
       from_cycle = cfg.class_express_from;
@@ -95,6 +96,12 @@ class jmm_wait_checker;
           afs
       );
     end
+
+    // A frame cut short gives instant (b) by its own tlast beat alone, never
+    // by the /T/ of the frame before it.
+    if (no_tlast && text == "")
+      text = $sformatf("express frame %0d follows a frame cut short whose tlast beat was not seen",
+                       f.id);
     return text;
   endfunction
 
