@@ -1120,8 +1120,12 @@ module tb_txm;
         int wait_cycles;
         int afs;
         bit exempt = 0;
-        // Records of express frames on the wire, in order, skipping drops.
-        while (wf_index < exp_drv.records.size() && !exp_drv.records[wf_index].matched) wf_index++;
+        // Records of express frames on the wire, in order. A frame dropped
+        // after the previous one moves instant (b) to its tlast beat.
+        while (wf_index < exp_drv.records.size() && !exp_drv.records[wf_index].matched) begin
+          prev_term = exp_drv.records[wf_index].last_cycle;
+          wf_index++;
+        end
         rec = exp_drv.records[wf_index];
         wf_index++;
         start = (rec.ready_cycle > prev_term) ? rec.ready_cycle : prev_term + 1;
