@@ -10,7 +10,7 @@ class jmm_egress_tests;
     case (name)
       "tx_tkeep_mid_frame", "tx_port_gap_underrun", "class_express_switch",
       "max_frame_len_first_beat", "express_wait_two_smd_e", "express_wait_after_abort",
-      "rx_max_frame_len_write", "start_after_error":
+      "express_wait_after_link_drop", "rx_max_frame_len_write", "start_after_error":
       return 1;
       default: return 0;
     endcase
@@ -24,6 +24,7 @@ class jmm_egress_tests;
       "max_frame_len_first_beat": max_frame_len_first_beat();
       "express_wait_two_smd_e": express_wait_two_smd_e();
       "express_wait_after_abort": express_wait_after_abort();
+      "express_wait_after_link_drop": express_wait_after_link_drop();
       "rx_max_frame_len_write": rx_max_frame_len_write();
       "start_after_error": start_after_error();
       default: env.fail($sformatf("no test named %s", name));
@@ -491,6 +492,136 @@ class jmm_egress_tests;
     end
     env.counters_check();
     check(env.scoreboard.wait_checker.violations == 0, "express wait over the bound");
+    env.cfg.check_wait_bound = 0;
+    env.scoreboard.keep_packets = 0;
+  endtask
+
+  // EXPRESS WAIT AFTER A DROP AT LINK DOWN
+  // Express frame A is on the wire when a local fault takes the link down.
+  // Express frame B is taken after A's tlast beat and before A's /T/, with
+  // the link down, so it is drained and counted as a drop. C is presented
+  // once the link is up and waits for B's drain. B's drop is decided before
+  // A's /T/, and C's wait counts from the cycle after B's tlast beat, not
+  // from A's /T/. Cycles are counted from the end of reset, the first cycle
+  // after it being cycle 1.
+  task express_wait_after_link_drop();
+    jmm_partner partner = env.rx_env.partner;
+    longint base = env.reset_end_cycle - 1;
+    jmm_frame a = env.make_frame(4, 1500, base + 31);
+    jmm_frame b = env.make_frame(5, 1500, base + 183);
+    jmm_frame c = env.make_frame(6, 78, base + 259);
+    longint fault_first = base + 125;  // first of 60 fault words
+    longint down_word = -1;
+    longint up_word = -1;
+    longint down_by;
+    longint up_from;
+    longint a_term;
+    longint c_from;
+    longint c_wait;
+    bit [31:0] drops_before, drops_after;
+    bit [31:0] frames_before, frames_after;
+
+    env.send(a);
+    env.send(b);
+    env.send(c);
+
+    // Partner on the receive side, so that our remote fault words are not
+    // looped back as a fault of their own.
+    partner.mode = jmm_partner::PARTNER;
+    env.cfg.loopback = 0;
+    env.scoreboard.keep_packets = 1;
+    env.cfg.check_wait_bound = 1;
+    env.reg_write(JMM_REG_CLASS_EXPRESS, 32'hF0);
+    env.reg_write(JMM_REG_MM_CTRL, 32'h0);
+    env.cfg.class_express = 8'hF0;
+    env.cfg.preempt_active = 0;
+    env.cfg.add_frag_size = 0;
+    check(env.rx_env.apb.complete_cycle < a.arrival_cycle, $sformatf(
+          "set-up writes completed in cycle %0d, A is presented in cycle %0d",
+          env.rx_env.apb.complete_cycle - base, a.arrival_cycle - base));
+    env.counters_mark();
+    counter_read(JMM_REG_CNT_TX_EXP_DROPS, drops_before);
+    counter_read(JMM_REG_CNT_TX_EXP_FRAMES, frames_before);
+
+    // Fault words from cycle 125: queued half a cycle before the edge at
+    // which the partner drives the first of them.
+    wait_until(fault_first - 2, "local fault");
+    #(JMM_CLOCK_PERIOD_NS / 2);
+    partner.send(partner.fault(0, 120));
+    for (int waited = 0; waited < 400 && down_word < 0; waited++) begin
+      env.cycles(1);
+      if (!env.cfg.link_up) down_word = env.model.link_change_cycle;
+    end
+    for (int waited = 0; waited < 400 && down_word >= 0 && up_word < 0; waited++) begin
+      env.cycles(1);
+      if (env.cfg.link_up) up_word = env.model.link_change_cycle;
+    end
+    env.drain(20000, "express frames around a link drop");
+
+    // The case: fault state from word 126 to word 248, B's header due while
+    // both levels surely show it, C presented with the link surely up.
+    down_by = down_word + 4;
+    up_from = up_word + 1;
+    check(a.head_cycle == base + 31 && b.head_cycle == base + 183 && c.head_cycle == base + 259,
+          $sformatf("A, B and C presented in cycles %0d, %0d and %0d, planned 31, 183 and 259",
+                    a.head_cycle - base, b.head_cycle - base, c.head_cycle - base));
+    check(down_word == base + 126 && up_word == base + 248, $sformatf(
+          "fault state rose with word %0d and cleared with word %0d, 126 and 248 planned",
+          down_word - base, up_word - base));
+    check(b.accept_cycle >= 0 && b.accept_cycle + 2 >= down_by && b.accept_cycle + 2 < up_from &&
+          b.accept_cycle < a.end_cycle, $sformatf(
+          "B's first beat in cycle %0d: its header is due with the link down (cycles %0d to %0d) and before A's /T/ word in cycle %0d",
+          b.accept_cycle - base, down_by - base, up_from - 1 - base, a.end_cycle - base));
+    check(c.head_cycle > up_word + 4, $sformatf(
+          "C presented in cycle %0d, the link is up from cycle %0d at the latest",
+          c.head_cycle - base, up_word + 4 - base));
+
+    // A on an idle link: first beat 2 cycles and /S/ L_idle = 8 cycles after
+    // its head, /T/ after 8 header, 1500 data and 4 FCS octets, so 189 words
+    // after a lane 0 /S/. The link goes down while it is on the wire.
+    a_term = a.wire_start_cycle + (8 + 1500 + WIRE_CRC_OCTETS) / 8;
+    expect_whole(a, "A, on the wire when the link went down");
+    check(a.accept_cycle == a.head_cycle + 2 && a.wire_start_cycle == a.head_cycle + 8 &&
+          a.wire_start_lane == 0, $sformatf(
+          "A presented in cycle %0d: first beat in cycle %0d and /S/ in lane %0d of cycle %0d, cycles %0d and %0d in lane 0 expected",
+          a.head_cycle - base, a.accept_cycle - base, a.wire_start_lane,
+          a.wire_start_cycle - base, a.head_cycle + 2 - base, a.head_cycle + 8 - base));
+    check(a.end_cycle == a_term, $sformatf(
+          "A's /T/ word in cycle %0d, %0d expected", a.end_cycle - base, a_term - base));
+
+    // B dropped: nothing on the wire, its 188 beats drained at line rate,
+    // one count in TX_EXP_DROPS
+    check(b.wire_start_cycle < 0 && b.mpackets == 0, $sformatf(
+          "B sent on the wire in cycle %0d though its header was due with the link down",
+          b.wire_start_cycle - base));
+    check(b.last_cycle == b.accept_cycle + 187, $sformatf(
+          "B's tlast beat in cycle %0d, first beat in cycle %0d: 188 beats at line rate expected",
+          b.last_cycle - base, b.accept_cycle - base));
+    counter_read(JMM_REG_CNT_TX_EXP_DROPS, drops_after);
+    counter_read(JMM_REG_CNT_TX_EXP_FRAMES, frames_after);
+    check(drops_after - drops_before == 1, $sformatf(
+          "TX_EXP_DROPS moved by %0d, 1 expected for B", drops_after - drops_before));
+    check(frames_after - frames_before == 2, $sformatf(
+          "TX_EXP_FRAMES moved by %0d, 2 expected for A and C", frames_after - frames_before));
+    env.counters_check();
+
+    // C: taken after B's tlast beat, sent whole, and its /S/ within the worst
+    // case of the design from the later of its head and instant (b)
+    expect_whole(c, "C, after the dropped frame");
+    check(c.accept_cycle > b.last_cycle, $sformatf(
+          "C's first beat in cycle %0d, B's tlast beat in cycle %0d", c.accept_cycle - base,
+          b.last_cycle - base));
+    c_from = c.head_cycle > b.last_cycle + 1 ? c.head_cycle : b.last_cycle + 1;
+    c_wait = c.wire_start_cycle - c_from;
+    check(c.wire_start_cycle >= 0 && c_wait <= jmm_wait_checker::bound_cycles(0), $sformatf(
+          "C's /S/ in cycle %0d, %0d cycles after its instant (b) in cycle %0d, bound %0d",
+          c.wire_start_cycle - base, c_wait, c_from - base, jmm_wait_checker::bound_cycles(0)));
+    check(env.scoreboard.wait_checker.violations == 0, "express wait over the bound");
+    $display(
+        "EXPRESS_AFTER_LINK_DROP A first beat %0d /S/ %0d /T/ %0d tlast %0d, link down %0d to %0d, B first beat %0d tlast %0d, C /S/ %0d, instant (b) %0d, wait %0d",
+        a.accept_cycle - base, a.wire_start_cycle - base, a.end_cycle - base, a.last_cycle - base,
+        down_word - base, up_word - base, b.accept_cycle - base, b.last_cycle - base,
+        c.wire_start_cycle - base, c_from - base, c_wait);
     env.cfg.check_wait_bound = 0;
     env.scoreboard.keep_packets = 0;
   endtask

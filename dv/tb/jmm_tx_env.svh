@@ -10,6 +10,7 @@ class jmm_tx_env;
   virtual jmm_reset_if        reset_vif;
 
   bit                         counters_clear_on_read          = 0;
+  longint                     reset_end_cycle                 = -1;  // first cycle after the last reset
   bit                  [31:0] counter_base[bit       [11:0]];
 
   function new(virtual jmm_axis_if #(32) eg[JMM_NUM_CLASSES], virtual jmm_xgmii_if xtx,
@@ -248,6 +249,7 @@ class jmm_tx_env;
   task release_reset();
     @(posedge reset_vif.clk);
     reset_vif.rst_n <= 1'b1;
+    reset_end_cycle = jmm_now() + 1;
     monitor.restart();
     collector.restart();
     link_watcher.restart();

@@ -168,6 +168,7 @@ module tb_top #(
 
     repeat (10) @(posedge clk);
     reset_if.rst_n <= 1'b1;
+    tx_env.reset_end_cycle = jmm_now() + 1;
     repeat (2) @(posedge clk);
 
     if (top_tests.has_test(test_name)) begin
