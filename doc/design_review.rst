@@ -647,11 +647,18 @@ than the specification gives, after which the bound was dropped too early.
      - The one cycle added to a start after ``/E/`` read as added after any
        idle time, against the idle-link latency.
      - medium
-     - Start permission comes in the cycle in which the abort is decided, so
-       only a frame already waiting can start one word after the earliest
-       position. Its ``/S/`` is still 6 or 7 cycles after its first beat.
+     - Start permission is planned from the length on the wire. After an
+       abort ahead of that plan it comes in the cycle after the abort is
+       decided, so only a frame already waiting can start later than the
+       earliest position. When the ``/E/`` replaces the last word by length
+       and the ``tlast`` beat comes one beat later, a first beat of the same
+       client accepted 5 cycles before the ``/E/`` (4 when that frame started
+       in lane 4 or as an express frame on an idle link) has its ``/S/`` 8
+       cycles later for a
+       preemptable frame and 7 for an express frame, in lane 0.
      - ``start_after_error``
-     - ``start_after_error``
+     - ``start_after_error`` checks the figures of every start it makes, but
+       none of its frames has the late ``tlast`` beat that gives 8 and 7.
    * - SC-11
      - An express frame behind an uncuttable mPacket ended with ``/E/`` could
        wait 24 cycles at addFragSize 0, one above the worst case of the

@@ -598,34 +598,30 @@ merge starts the first of these that is allowed:
 #. a new preemptable frame, if no express frame is waiting and hold is not
    asserted.
 
-An express frame is waiting in every cycle that follows a cycle in which it
-is eligible for the express client, because the class head is registered,
-until its first beat is taken by the merge. No mPacket other than express starts while
-an express frame is waiting or hold is asserted. Hold also keeps a
-preemptable frame from starting when preemption is inactive.
+An express frame is waiting in cycle c when in cycle c - 1 its first beat
+was valid, its gate open and the frame fit, the preemptable client had not
+selected its class, and the ``CLASS_EXPRESS`` value in force in cycle c maps
+its class to the express client. It also waits from the cycle after the
+express client accepts its first beat until its header is placed. No mPacket
+other than express starts while an express frame is waiting or hold is
+asserted. Hold also keeps a preemptable frame from starting when preemption
+is inactive.
 
 A client accepts the first beat of a frame at its class port only while the
 merge gives that client start permission, that is when the frame's header
-can be placed two cycles later. The header of an express frame is placed
-exactly two cycles after its first beat is accepted. A preemptable frame's
-header is placed two cycles after its first beat unless an express frame,
-hold, or a respond or verify request arrives meanwhile, in which case it
-waits for them. The ``/S/`` is then on ``xgmii_txd`` 7 cycles after the cycle
-in which the first beat was accepted for a start in lane 0, and 6 cycles
-after it for a start in lane 4 or an express start on an idle link. Start
-permission is normally given ahead of the end of the frame or mPacket on the
-wire. An abort is not planned ahead, so after one that ends with ``/E/`` the
-permission comes only in the cycle in which the abort is decided, and a frame
-already waiting then can start one word later than the earliest position of
-`Inter-packet gap and start lane`_. No frame is taken from its class port
-earlier than this, so an express frame always starts within the pipeline
-allowance of the `Fit check`_. A preemptable frame held back by express
-frames, hold, or respond or verify requests that arrive after its first beat
-was accepted can start later than that allowance. An SMD-V is recognized
-up to 8 cycles after its ``/T/`` word and the verify timer expires within 4
-cycles of its nominal time, so the order of a respond or verify mPacket and
-a preemptable frame whose first beat is accepted within that window is
-free.
+can be placed two cycles later. Start permission is planned from the length
+of the frame or mPacket on the wire, so it is normally given ahead of its
+end. The header of an express frame is placed two cycles after its first
+beat is accepted. A preemptable frame's header is placed two cycles after
+its first beat unless an express frame, hold, or a respond or verify request
+arrives meanwhile, in which case it waits for them. The ``/S/`` is then on
+``xgmii_txd`` 7 cycles after the cycle in which the first beat was accepted
+for a start in lane 0, and 6 cycles after it for a start in lane 4 or an
+express start on an idle link. No frame is taken from its class port earlier
+than this, so an express frame always starts within the pipeline allowance
+of the `Fit check`_. A preemptable frame held back by express frames, hold,
+or respond or verify requests that arrive after its first beat was accepted
+can start later than that allowance.
 
 As a result a class port that streams frames back to back shows idle cycles
 between them. For example, with frames of 60 data octets the next first beat
@@ -633,6 +629,31 @@ is accepted 2 or 3 cycles after the previous ``tlast`` beat. The wire shows
 only the gap of `Inter-packet gap and start lane`_, for frames of one class
 and for an express and a preemptable class presented at once, so the goodput
 of `Goodput`_ is reached.
+
+An ``/E/`` ending changes these figures in two cases:
+
+* An abort ahead of the planned end is not foreseen, so start permission
+  comes only in the cycle after the one in which the abort is decided, and
+  a frame already waiting can start later than the earliest position of
+  `Inter-packet gap and start lane`_.
+* A frame or mPacket can end with ``/E/`` in place of its last word by
+  length while its ``tlast`` beat comes one beat later. That beat is drained
+  after the ``/E/``. A first beat of the same client accepted 5 cycles
+  before the ``/E/`` is on ``xgmii_txd`` (4 cycles when that frame started in
+  lane 4 or was an express frame started on an idle link) then has its header
+  placed one cycle later. Its ``/S/`` is then in lane 0, 8 cycles after the
+  first beat for a preemptable frame and 7 for an express frame, which
+  starts as on an idle link.
+
+An express frame whose first beat is accepted in the first cycle in which a
+``CLASS_EXPRESS`` write maps its class to the preemptable client is not
+waiting in that cycle. A paused frame can resume in it, and the express
+header then follows that continuation.
+
+An SMD-V is recognized up to 8 cycles after its ``/T/`` word and the verify
+timer expires within 4 cycles of its nominal time, so the order of a respond
+or verify mPacket and a preemptable frame whose first beat is accepted within
+that window is free.
 
 Mode latch and preemption
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1804,9 +1825,9 @@ The wait of an express frame is measured to the cycle in which its ``/S/``
 word is on ``xgmii_txd``, from the later of:
 
 (a) the first cycle of the last unbroken run of cycles, before its first
-    beat is accepted, in which its first beat is valid at its class port
-    while that class is mapped to the express client, its gate is open and
-    the frame fits;
+    beat is accepted, in which its first beat is valid at its class port,
+    its gate is open, the frame fits and the ``CLASS_EXPRESS`` value in force
+    in the next cycle maps its class to the express client;
 (b) the cycle after the one in which the previous express frame's ``/T/``
     word was on ``xgmii_txd`` or, when that frame ended with ``/E/`` or was
     dropped at link down, the cycle after its ``tlast`` beat was accepted.
@@ -1838,10 +1859,11 @@ start. The parts of the wait are then:
   that is ``floor((F + 86)/8)`` cycles from lane 0, one more from lane 4.
 
 Both start lanes give at most the wire bound in cycles plus 4, which is the
-pipeline figure of the design. Behind an mPacket that ended with ``/E/`` the
-express frame can start one word later (see `Start order`_), one cycle above
-the worst case of the design and still within the target. The express frame itself is selected and
-placed behind the stretch without adding cycles, because its start
+pipeline figure of the design. Behind an mPacket aborted ahead of its
+planned end (see `Start order`_) the express frame can start one cycle above
+the worst case of the design, still within the target. The express frame
+itself is selected and placed behind the stretch without adding cycles,
+because its start
 permission is given ahead of the end of the preemptable mPacket.
 
 .. list-table::
