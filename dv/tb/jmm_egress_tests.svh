@@ -607,8 +607,8 @@ class jmm_egress_tests;
   // nothing is drained, then a frame on the same class after 0 to 20 idle
   // cycles at the port. For the preemptable client the /S/ follows the
   // first beat by 7 cycles in lane 0 and 6 in lane 4, and by one more cycle
-  // after an /E/ ending. The same after a good frame for comparison, and
-  // the express client measured alongside.
+  // in lane 0 after an /E/ ending. An express /S/ follows by 6 or 7 cycles
+  // in every case. The same after a good frame for comparison.
   task start_after_error();
     int idle[6] = '{0, 1, 2, 4, 8, 20};
     string lines[$];
@@ -655,7 +655,7 @@ class jmm_egress_tests;
                             lead
                             ));
             if (!express)
-              check(lead == stated || (ended_bad && lead == stated + 1), $sformatf(
+              check(lead == stated || (ended_bad && lane == 0 && lead == stated + 1), $sformatf(
                     "preemptable /S/ in lane %0d %0d cycles after the first beat, %0d idle cycles after a frame %s",
                     next.wire_start_lane,
                     lead,
@@ -663,7 +663,7 @@ class jmm_egress_tests;
                     ended_bad ? "ended with /E/" : "ended good"
                     ));
             else
-              check(lead >= 6 && lead <= 7 + ended_bad, $sformatf(
+              check(lead >= 6 && lead <= 7, $sformatf(
                     "express /S/ in lane %0d %0d cycles after the first beat", next.wire_start_lane,
                     lead));
           end
@@ -719,7 +719,7 @@ class jmm_egress_tests;
                           p.gap_before,
                           late > 0 ? ", later than the earliest position" : ", at the earliest position"
                           ));
-          check(lead >= 6 && lead <= 7 + ended_bad, $sformatf(
+          check(lead >= 6 && lead <= 7, $sformatf(
                 "express /S/ in lane %0d %0d cycles after the first beat", p.start_lane, lead));
         end
       end
