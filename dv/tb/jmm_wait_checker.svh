@@ -58,17 +58,17 @@ class jmm_wait_checker;
   // runs from the later of instants (a) and (b). Instant (a) begins the last
   // unbroken run in which the frame is eligible and its class is mapped to
   // the express client. Gates stay open and no fit check refuses in this
-  // environment, so that run begins at the head, or when a CLASS_EXPRESS
-  // write that maps the class to express takes effect.
+  // environment, so that run begins at the head, or in the cycle before a
+  // CLASS_EXPRESS write that maps the class to express takes effect.
   function string record(jmm_frame f, jmm_mpacket p);
     longint from_cycle = f.head_cycle;
     longint after_previous = queue_instant();
     longint wait_cycles;
     int     afs = cfg.add_frag_size;
     string  text = "";
-    if (cfg.class_express_from > from_cycle && cfg.class_express_from <= f.accept_cycle &&
+    if (cfg.class_express_from - 1 > from_cycle && cfg.class_express_from <= f.accept_cycle &&
         !cfg.class_express_before[f.cls] && cfg.class_express[f.cls])
-      from_cycle = cfg.class_express_from;
+      from_cycle = cfg.class_express_from - 1;
     if (after_previous > from_cycle) from_cycle = after_previous;
     wait_cycles = p.start_cycle - from_cycle;
     previous = f;
