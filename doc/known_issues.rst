@@ -102,6 +102,24 @@ Weaknesses
   ahead again. Each of these can refuse a fitting frame for a few cycles.
 * While ``CLASS_EXPRESS`` changes, a class that the other client has just
   reserved can be held back from a client for one cycle.
+* An express frame accepted in the first cycle in which a ``CLASS_EXPRESS``
+  write maps its class to the preemptable client is not waiting in that
+  cycle, so a paused frame can resume ahead of it (Start order). Probes saw
+  its ``/S/`` 15 or 16 cycles after its first beat and a wait of 13 cycles,
+  within the worst case of Express wait. Counting the express client's
+  selection as waiting would remove the case, and is not done. No test
+  produces it.
+* No test produces the extra cycle of a start after an ``/E/`` that replaces
+  the last word by length (Start order). Probes outside the suite measured
+  8 and 7 cycles from first beat to ``/S/`` and never more.
+* Probes saw first beats accepted in the first two cycles after the link
+  comes up with their ``/S/`` 9 cycles (preemptable) and 8 cycles (express)
+  later, behind a frame still on the wire. The link-down permission is still
+  in force in those cycles. Start order and Link down on transmit do not
+  state this, and no test checks it.
+* A top-level test prints its pass line from its own checks, also when a
+  bound checker's assertion has fired. Such a run still fails, because the
+  simulator then exits with an error.
 * The bound checker of the express wait sees the merge, not the class ports.
   After a frame that ended with ``/E/`` or was dropped, it takes instant (b)
   at the cycle in which the merge takes the tlast beat, one or more cycles
@@ -109,9 +127,16 @@ Weaknesses
   of waiting for instant (a). The testbench's own wait measurement works at
   the ports and follows the specification exactly.
 * An underrun gap while a preemptable frame is paused is not tested, because
-  the scoreboard does not model it. The random part of
-  ``class_express_switch`` turns off the start-order and cut checks around
-  map changes.
+  the scoreboard does not model it. The scoreboard judges an express frame as
+  waiting by the class map in force when it is presented, not by the rule of
+  Start order, so its start-order and cut checks fail around a
+  ``CLASS_EXPRESS`` write next to a waiting frame. The random part of
+  ``class_express_switch`` turns those checks off around map changes.
+* Probes that cut a preemptable frame for an express frame and then ended it
+  with ``/E/`` made the scoreboard report errors. Where the port showed a gap
+  the ``/E/`` was right and the scoreboard's expectation is wrong. The cases
+  with a length disagreement were not analysed, and the suite's tests pass,
+  so they do not reach these cases on seed 1.
 * The scoreboard accepts a respond mPacket and a new preemptable frame in
   either order in every case. The order outside the window that the
   specification leaves free is checked only in ``respond_order_window``, and
