@@ -10,7 +10,8 @@ class jmm_egress_tests;
     case (name)
       "tx_tkeep_mid_frame", "tx_port_gap_underrun", "class_express_switch",
       "max_frame_len_first_beat", "express_wait_two_smd_e", "express_wait_after_abort",
-      "express_wait_after_link_drop", "rx_max_frame_len_write", "start_after_error":
+      "express_wait_after_link_drop", "express_wait_short_drop", "link_fault_short",
+      "rx_max_frame_len_write", "start_after_error":
       return 1;
       default: return 0;
     endcase
@@ -25,6 +26,8 @@ class jmm_egress_tests;
       "express_wait_two_smd_e": express_wait_two_smd_e();
       "express_wait_after_abort": express_wait_after_abort();
       "express_wait_after_link_drop": express_wait_after_link_drop();
+      "express_wait_short_drop": express_wait_short_drop();
+      "link_fault_short": link_fault_short();
       "rx_max_frame_len_write": rx_max_frame_len_write();
       "start_after_error": start_after_error();
       default: env.fail($sformatf("no test named %s", name));
@@ -623,6 +626,355 @@ class jmm_egress_tests;
         down_word - base, up_word - base, b.accept_cycle - base, b.last_cycle - base,
         c.wire_start_cycle - base, c_from - base, c_wait);
     env.cfg.check_wait_bound = 0;
+    env.scoreboard.keep_packets = 0;
+  endtask
+
+  // LINK EDGES
+  // Words on xgmii_rxd that raised and cleared the fault state, as the
+  // testbench's detector saw them. The merge follows each edge 1 to 4 cycles
+  // after its word.
+  longint link_down_words[$];
+  longint link_up_words[$];
+  bit     link_watching;
+
+  task watch_link();
+    link_watching = 1;
+    fork
+      begin
+        bit up;
+        up = env.cfg.link_up;
+        while (link_watching) begin
+          env.cycles(1);
+          if (env.cfg.link_up != up) begin
+            up = env.cfg.link_up;
+            if (up) link_up_words.push_back(env.model.link_change_cycle);
+            else link_down_words.push_back(env.model.link_change_cycle);
+          end
+        end
+      end
+    join_none
+  endtask
+
+  function bit link_surely_up(longint first, longint last);
+    foreach (link_down_words[i])
+    if (last > link_down_words[i] && (i >= link_up_words.size() || first < link_up_words[i] + 4))
+      return 0;
+    return 1;
+  endfunction
+
+  function bit link_surely_down(longint cycle);
+    foreach (link_down_words[i])
+    if (cycle >= link_down_words[i] + 4 && (i >= link_up_words.size() || cycle <= link_up_words[i]))
+      return 1;
+    return 0;
+  endfunction
+
+  // Fault words in both halves from first_word on, queued half a cycle
+  // before the edge at which the partner drives the first of them
+  task local_fault_at(longint first_word, int words);
+    wait_until(first_word - 2, "local fault");
+    #(JMM_CLOCK_PERIOD_NS / 2);
+    env.rx_env.partner.send(env.rx_env.partner.fault(0, 2 * words));
+  endtask
+
+  // EXPRESS FRAMES AROUND LINK DROPS
+  // The express-client frames in the order their first beats were taken.
+  // The header of each is due two cycles after its first beat. A frame due
+  // with the link surely down must be drained at line rate and counted as
+  // a drop, and one due with the link surely up must be sent whole. The
+  // wait of a sent frame runs from the later of its head and instant (b)
+  // of the frame taken before it. It is held against the worst case of the
+  // design when the link was surely up from that instant to the /S/ and no
+  // preemptable frame sent with SMD-E was on the wire. A frame whose first
+  // beat was taken with the link down is allowed 3 cycles more than the 7
+  // from first beat to /S/ instead.
+  int     express_dropped;
+  int     express_sent;
+  int     express_either;  // header due next to a link edge
+  int     waits_judged;
+  int     taken_while_down;  // sent, first beat taken with the link down
+  int     waits_skipped;
+  longint longest_wait;
+  int     drops_before_end;  // taken while the frame before was on the wire
+  int     drains_before_end;  // and drained before that frame's /T/ word
+
+  function void check_express_frames(jmm_frame frames[$], int add_frag_size);
+    jmm_frame express[$];
+    jmm_frame smd_e[$];
+    jmm_frame previous;
+    foreach (frames[i]) begin
+      jmm_mpacket p;
+      if (frames[i].accept_cycle < 0) continue;
+      if (frames[i].express) express.push_back(frames[i]);
+      else begin
+        p = packet_of(frames[i]);
+        if (p != null && p.kind == jmm_mpacket::KIND_EXPRESS) smd_e.push_back(frames[i]);
+      end
+    end
+    express.sort(x) with (x.accept_cycle);
+
+    foreach (express[i]) begin
+      jmm_frame f = express[i];
+      longint due = f.accept_cycle + 2;
+      bit sent = f.wire_start_cycle >= 0;
+      string what = $sformatf("express %s taken in cycle %0d", f.describe(), f.accept_cycle);
+
+      // Fate
+      if (link_surely_down(due))
+        check(!sent, $sformatf("%s: sent, its header was due with the link down", what));
+      else if (link_surely_up(due, due))
+        check(sent, $sformatf("%s: dropped, its header was due with the link up", what));
+      else express_either++;
+      if (sent) begin
+        express_sent++;
+        expect_whole(f, what);
+      end else begin
+        express_dropped++;
+        check(f.last_cycle == f.accept_cycle + f.beats() - 1, $sformatf(
+              "%s: dropped, tlast beat in cycle %0d, %0d beats at line rate expected", what,
+              f.last_cycle, f.beats()));
+        if (previous != null && previous.wire_start_cycle >= 0 &&
+            f.accept_cycle < previous.end_cycle) begin
+          drops_before_end++;
+          if (f.last_cycle < previous.end_cycle) drains_before_end++;
+        end
+      end
+
+      // Wait
+      if (sent) begin
+        longint from_cycle = f.head_cycle;
+        longint wait_cycles;
+        if (previous != null) begin
+          jmm_mpacket p = packet_of(previous);
+          longint instant_b = p == null || p.error_end ? previous.last_cycle + 1 :
+              previous.end_cycle + 1;
+          if (instant_b > from_cycle) from_cycle = instant_b;
+        end
+        wait_cycles = f.wire_start_cycle - from_cycle;
+        if (link_surely_up(from_cycle, f.wire_start_cycle) &&
+            !smd_e_between(smd_e, from_cycle, f.wire_start_cycle)) begin
+          waits_judged++;
+          if (wait_cycles > longest_wait) longest_wait = wait_cycles;
+          check(wait_cycles <= jmm_wait_checker::bound_cycles(add_frag_size), $sformatf(
+                "%s: /S/ in cycle %0d, %0d cycles after its instant in cycle %0d, bound %0d", what,
+                f.wire_start_cycle, wait_cycles, from_cycle,
+                jmm_wait_checker::bound_cycles(add_frag_size)));
+        end else if (!link_surely_up(f.accept_cycle, f.accept_cycle)) begin
+          taken_while_down++;
+          check(f.wire_start_cycle - f.accept_cycle <= 7 + 3, $sformatf(
+                "%s with the link down: /S/ in cycle %0d, 10 cycles after the first beat at the latest",
+                what, f.wire_start_cycle));
+        end else waits_skipped++;
+      end
+      previous = f;
+    end
+  endfunction
+
+  static function bit smd_e_between(jmm_frame smd_e[$], longint first, longint last);
+    foreach (smd_e[i])
+    if (smd_e[i].wire_start_cycle <= last && smd_e[i].end_cycle >= first) return 1;
+    return 0;
+  endfunction
+
+  // EXPRESS WAIT AFTER A SHORT DROP
+  // The input of the test above with B cut to 32 octets. B is taken after
+  // A's tlast beat with the link down and drained in 4 beats, so its drop
+  // is counted before A's /T/ word is on the wire, and C's wait counts from
+  // the cycle after B's tlast beat. Eight express frames on an idle link
+  // follow, then a second local fault from cycle 1898 meets six express
+  // frames presented 5 cycles apart from cycle 1890, and several of these
+  // are dropped in a row.
+  task express_wait_short_drop();
+    longint base = env.reset_end_cycle - 1;
+    jmm_frame a = env.make_frame(4, 1500, base + 31);
+    jmm_frame b = env.make_frame(5, 32, base + 183);
+    jmm_frame c = env.make_frame(6, 78, base + 259);
+    jmm_frame frames[$] = '{a, b, c};
+    jmm_frame burst[$];
+    longint planned_edges[4] = '{126, 248, 1899, 2021};
+    longint c_from;
+    int burst_drops = 0;
+    bit [31:0] drops_before, drops_after;
+    bit [31:0] frames_before, frames_after;
+
+    for (int i = 0; i < 8; i++)
+      frames.push_back(env.make_frame(4 + i % 4, 200, base + 700 + 150 * i));
+    for (int i = 0; i < 6; i++) begin
+      burst.push_back(env.make_frame(4 + i % 4, 300, base + 1890 + 5 * i));
+      frames.push_back(burst[i]);
+    end
+    foreach (frames[i]) env.send(frames[i]);
+
+    // Partner on the receive side, so that our remote fault words are not
+    // looped back as a fault of their own.
+    env.rx_env.partner.mode = jmm_partner::PARTNER;
+    env.cfg.loopback = 0;
+    env.scoreboard.keep_packets = 1;
+    env.cfg.check_wait_bound = 1;
+    env.reg_write(JMM_REG_CLASS_EXPRESS, 32'hF0);
+    env.reg_write(JMM_REG_MM_CTRL, 32'h0);
+    env.cfg.class_express = 8'hF0;
+    env.cfg.preempt_active = 0;
+    env.cfg.add_frag_size = 0;
+    check(env.rx_env.apb.complete_cycle < a.arrival_cycle, $sformatf(
+          "set-up writes completed in cycle %0d, A is presented in cycle %0d",
+          env.rx_env.apb.complete_cycle - base, a.arrival_cycle - base));
+    watch_link();
+    env.counters_mark();
+    counter_read(JMM_REG_CNT_TX_EXP_DROPS, drops_before);
+    counter_read(JMM_REG_CNT_TX_EXP_FRAMES, frames_before);
+
+    // Two faults of 60 words. Waits next to the second one are judged
+    // below with the link state, so the testbench's wait checker stops
+    // holding waits against the bound when the six frames arrive.
+    local_fault_at(base + 125, 60);
+    wait_until(base + 1890, "frames of the second fault");
+    env.cfg.check_wait_bound = 0;
+    local_fault_at(base + 1898, 60);
+    env.drain(20000, "express frames around two link drops");
+    link_watching = 0;
+
+    // The case: both faults seen as planned, B's header due with the link
+    // surely down and its tlast beat taken before A's /T/ word
+    check(a.head_cycle == base + 31 && b.head_cycle == base + 183 && c.head_cycle == base + 259 &&
+          burst[0].head_cycle == base + 1890, $sformatf(
+          "A, B, C and the first frame of the second fault presented in cycles %0d, %0d, %0d and %0d, planned 31, 183, 259 and 1890",
+          a.head_cycle - base, b.head_cycle - base, c.head_cycle - base,
+          burst[0].head_cycle - base));
+    check(link_down_words.size() == 2 && link_up_words.size() == 2, $sformatf(
+          "%0d fault state rises and %0d clears, 2 of each planned", link_down_words.size(),
+          link_up_words.size()));
+    for (int i = 0; i < 2 && i < link_down_words.size() && i < link_up_words.size(); i++)
+      check(link_down_words[i] == base + planned_edges[2*i] &&
+            link_up_words[i] == base + planned_edges[2*i+1], $sformatf(
+            "fault state rose with word %0d and cleared with word %0d, %0d and %0d planned",
+            link_down_words[i] - base, link_up_words[i] - base, planned_edges[2*i],
+            planned_edges[2*i+1]));
+    check(b.accept_cycle > a.last_cycle && link_surely_down(b.accept_cycle + 2), $sformatf(
+          "B's first beat in cycle %0d, after A's tlast beat in cycle %0d and with the link surely down two cycles later",
+          b.accept_cycle - base, a.last_cycle - base));
+    check(b.last_cycle >= 0 && b.last_cycle < a.end_cycle, $sformatf(
+          "B's tlast beat in cycle %0d, before A's /T/ word in cycle %0d", b.last_cycle - base,
+          a.end_cycle - base));
+
+    // A whole, B drained in 4 beats, C after B's tlast beat. C's wait runs
+    // from B's tlast beat, not from A's /T/.
+    expect_whole(a, "A, on the wire when the link went down");
+    check(a.end_cycle == a.wire_start_cycle + (8 + 1500 + WIRE_CRC_OCTETS) / 8, $sformatf(
+          "A's /S/ in cycle %0d and /T/ in cycle %0d, 189 words apart expected",
+          a.wire_start_cycle - base, a.end_cycle - base));
+    check(b.wire_start_cycle < 0 && b.last_cycle == b.accept_cycle + 3, $sformatf(
+          "B: /S/ in cycle %0d, first beat in %0d and tlast beat in %0d, drained in 4 beats expected",
+          b.wire_start_cycle - base, b.accept_cycle - base, b.last_cycle - base));
+    expect_whole(c, "C, after the dropped frame");
+    check(c.accept_cycle > b.last_cycle, $sformatf(
+          "C's first beat in cycle %0d, B's tlast beat in cycle %0d", c.accept_cycle - base,
+          b.last_cycle - base));
+    c_from = c.head_cycle > b.last_cycle + 1 ? c.head_cycle : b.last_cycle + 1;
+
+    // Every frame, its fate and wait, and the counters from the same count
+    check_express_frames(frames, 0);
+    foreach (burst[i]) if (burst[i].wire_start_cycle < 0) burst_drops++;
+    check(burst_drops >= 3, $sformatf(
+          "%0d of the six frames dropped at the second fault, 3 or more planned", burst_drops));
+    check(express_either == 0 && waits_skipped == 0, $sformatf(
+          "%0d headers due next to a link edge and %0d waits not judged, none planned",
+          express_either, waits_skipped));
+    counter_read(JMM_REG_CNT_TX_EXP_DROPS, drops_after);
+    counter_read(JMM_REG_CNT_TX_EXP_FRAMES, frames_after);
+    check(drops_after - drops_before == express_dropped, $sformatf(
+          "TX_EXP_DROPS moved by %0d, %0d frames dropped", drops_after - drops_before,
+          express_dropped));
+    check(frames_after - frames_before == express_sent, $sformatf(
+          "TX_EXP_FRAMES moved by %0d, %0d frames sent", frames_after - frames_before,
+          express_sent));
+    env.counters_check();
+    check(env.scoreboard.wait_checker.violations == 0, "express wait over the bound");
+
+    $display(
+        "EXPRESS_SHORT_DROP A /S/ %0d /T/ %0d tlast %0d, B first beat %0d tlast %0d, C head %0d /S/ %0d from %0d",
+        a.wire_start_cycle - base, a.end_cycle - base, a.last_cycle - base,
+        b.accept_cycle - base, b.last_cycle - base, c.head_cycle - base,
+        c.wire_start_cycle - base, c_from - base);
+    $display(
+        "EXPRESS_SHORT_DROP %0d sent, %0d dropped (%0d at the second fault), waits %0d judged up to %0d cycles, %0d taken with the link down",
+        express_sent, express_dropped, burst_drops, waits_judged, longest_wait,
+        taken_while_down);
+    foreach (burst[i])
+      $display(
+          "EXPRESS_SHORT_DROP second fault frame %0d class %0d: head %0d first beat %0d tlast %0d /S/ %0d",
+          i, burst[i].cls, burst[i].head_cycle - base, burst[i].accept_cycle - base,
+          burst[i].last_cycle - base,
+          burst[i].wire_start_cycle < 0 ? -1 : burst[i].wire_start_cycle - base);
+    env.scoreboard.keep_packets = 0;
+  endtask
+
+  // SHORT LINK FAULTS
+  // Random traffic in rounds of 16 frames, the upper four classes express
+  // and preemption active with verification disabled. Every round is met by
+  // a local fault of 8 to 40 ordered sets, which keeps the link down for
+  // less than 90 words, so express frames are dropped next to frames still
+  // on the wire.
+  task link_fault_short();
+    jmm_frame frames[$];
+    bit [31:0] drops_before, drops_after;
+    bit [31:0] frames_before, frames_after;
+    env.configure(8'hF0, 1);
+    env.rx_env.partner.mode = jmm_partner::PARTNER;
+    env.cfg.loopback = 0;
+    env.scoreboard.keep_packets = 1;
+    env.cycles(50);
+    watch_link();
+    env.counters_mark();
+    counter_read(JMM_REG_CNT_TX_EXP_DROPS, drops_before);
+    counter_read(JMM_REG_CNT_TX_EXP_FRAMES, frames_before);
+
+    for (int round = 0; round < 24; round++) begin
+      longint clock = jmm_now();
+      int waited = 0;
+      for (int i = 0; i < 16; i++) begin
+        jmm_frame f = env.make_frame(round % 2 ? $urandom_range(7, 4) : $urandom_range(7, 0),
+                                     $urandom_range(1514, 1));
+        clock += $urandom_range(40, 0);
+        f.arrival_cycle = clock;
+        env.send(f);
+        frames.push_back(f);
+      end
+      env.cycles($urandom_range(300, 20));
+      env.rx_env.partner.send(env.rx_env.partner.fault(0, $urandom_range(40, 8)));
+      while (env.cfg.link_up && waited < 400) begin
+        env.cycles(1);
+        waited++;
+      end
+      check(!env.cfg.link_up, $sformatf("round %0d: local fault not seen", round));
+      while (!env.cfg.link_up && waited < 2000) begin
+        env.cycles(1);
+        waited++;
+      end
+      check(env.cfg.link_up, $sformatf("round %0d: local fault did not clear", round));
+      env.cycles($urandom_range(200, 0));
+    end
+    env.drain();
+    link_watching = 0;
+
+    check_express_frames(frames, 0);
+    counter_read(JMM_REG_CNT_TX_EXP_DROPS, drops_after);
+    counter_read(JMM_REG_CNT_TX_EXP_FRAMES, frames_after);
+    check(drops_after - drops_before == express_dropped, $sformatf(
+          "TX_EXP_DROPS moved by %0d, %0d frames dropped", drops_after - drops_before,
+          express_dropped));
+    check(frames_after - frames_before == express_sent, $sformatf(
+          "TX_EXP_FRAMES moved by %0d, %0d frames sent", frames_after - frames_before,
+          express_sent));
+    env.counters_check();
+    $display(
+        "LINK_FAULT_SHORT %0d faults, express %0d sent and %0d dropped, %0d due next to a link edge, %0d drops taken before the /T/ of the frame ahead and %0d drained before it, waits %0d judged up to %0d cycles, %0d taken with the link down, %0d not judged",
+        link_down_words.size(), express_sent, express_dropped, express_either,
+        drops_before_end, drains_before_end, waits_judged, longest_wait, taken_while_down,
+        waits_skipped);
+    check(drops_before_end > 0 && waits_judged > 0, $sformatf(
+          "%0d express frames dropped while the frame ahead was on the wire and %0d waits judged",
+          drops_before_end, waits_judged));
     env.scoreboard.keep_packets = 0;
   endtask
 
