@@ -628,9 +628,10 @@ module jmm_txm_chk (
     longint run_from;
     longint previous;
     logic   known;
-    logic   express_end;
-    logic   express_bad_end;
+    logic   wire_end;
+    logic   wire_bad_end;
     logic   express_drop;
+    logic   drop_kind;
     logic   matched;
     logic   closing;
     logic   lost;
@@ -673,9 +674,8 @@ module jmm_txm_chk (
       lost = frames_lost;
       unsent = exp_unsent;
       express_drop = txm_events[JMM_TXEV_EXP_DROP];
-      express_bad_end = txm_events[JMM_TXEV_EXP_ERROR] || txm_events[JMM_TXEV_EXP_UNDERRUN] ||
-          express_drop;
-      express_end = txm_events[JMM_TXEV_EXP_FRAME] || express_bad_end;
+      wire_bad_end = txm_events[JMM_TXEV_EXP_ERROR] || txm_events[JMM_TXEV_EXP_UNDERRUN];
+      wire_end = txm_events[JMM_TXEV_EXP_FRAME] || wire_bad_end;
 
       // Run of the judged cycle
       run = prior_waiting || exp_unsent != 0 || exp_first_offer;
@@ -713,20 +713,25 @@ module jmm_txm_chk (
         decided++;
       end
 
-      // A drop ends the oldest dropped frame, any other end the oldest frame on the wire
-      if (express_end) begin
-        matched = 1'b0;
-        for (int index = closed; index < decided; index++) begin
-          slot = index % FRAME_SLOTS;
-          if (!matched && !frames[slot].ended &&
-              (express_drop ? frames[slot].dropped : frames[slot].shown)) begin
-            frames[slot].ended = 1'b1;
-            frames[slot].cut = express_bad_end;
-            frames[slot].term = cycle_now + 1;
-            matched = 1'b1;
+      // A drop ends the oldest dropped frame, a wire end the oldest frame on
+      // the wire. A short frame dropped behind one still on the wire can be
+      // counted in the cycle of that frame's end, so both are taken.
+      for (int kind = 0; kind < 2; kind++) begin
+        drop_kind = kind == 1;
+        if (drop_kind ? express_drop : wire_end) begin
+          matched = 1'b0;
+          for (int index = closed; index < decided; index++) begin
+            slot = index % FRAME_SLOTS;
+            if (!matched && !frames[slot].ended &&
+                (drop_kind ? frames[slot].dropped : frames[slot].shown)) begin
+              frames[slot].ended = 1'b1;
+              frames[slot].cut = drop_kind || wire_bad_end;
+              frames[slot].term = cycle_now + 1;
+              matched = 1'b1;
+            end
           end
+          if (!matched) lost = 1'b1;
         end
-        if (!matched) lost = 1'b1;
       end
 
       // Instant (b) of the latest frame that left the wait
