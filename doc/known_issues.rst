@@ -108,6 +108,21 @@ Weaknesses
   after the port accepted it, and overlapping express frames share one run
   of waiting for instant (a). The testbench's own wait measurement works at
   the ports and follows the specification exactly.
+* ``link_fault_short`` passes at the CI seed and fails at some others, for
+  two causes outside the checkers (the command lines of ``make test-top`` and
+  ``make test-verilator`` at seeds 1 to 40). At seed 12, and at seeds 21 and
+  40 in Verilator, the scoreboard expects a preemptable frame on the wire
+  that the block drops. The scoreboard lets a frame go either way only when
+  its first beat was taken within 40 cycles of a link change, but a
+  preemptable frame whose header waits behind express frames until the link
+  is down is dropped however early its first beat was taken. At seeds 18,
+  35 and 36 of the simulator, an express frame whose first beat is taken 4
+  or 5 cycles after the word that raises the fault state, in the cycle of
+  the ``/S/`` of a short express frame ahead of it, is drained with one
+  cycle without ``tready`` 6 cycles after its first beat. Its ``tlast`` beat
+  is then one cycle later than the line rate that the specification gives
+  for a drained frame. Whether the block or the specification changes has
+  not been decided.
 * An underrun gap while a preemptable frame is paused is not tested, because
   the scoreboard does not model it. The random part of
   ``class_express_switch`` turns off the start-order and cut checks around

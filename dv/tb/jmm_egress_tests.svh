@@ -914,7 +914,9 @@ class jmm_egress_tests;
   // and preemption active with verification disabled. Every round is met by
   // a local fault of 8 to 40 ordered sets, which keeps the link down for
   // less than 90 words, so express frames are dropped next to frames still
-  // on the wire.
+  // on the wire. Frames arrive faster than the wire takes them, so every
+  // fault meets a queue of express frames. Preemptable frames mostly wait
+  // for that queue to empty, and few cuts are made.
   task link_fault_short();
     jmm_frame frames[$];
     bit [31:0] drops_before, drops_after;
