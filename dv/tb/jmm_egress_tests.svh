@@ -546,11 +546,7 @@ class jmm_egress_tests;
     counter_read(JMM_REG_CNT_TX_EXP_DROPS, drops_before);
     counter_read(JMM_REG_CNT_TX_EXP_FRAMES, frames_before);
 
-    // Fault words from cycle 125: queued half a cycle before the edge at
-    // which the partner drives the first of them.
-    wait_until(fault_first - 2, "local fault");
-    #(JMM_CLOCK_PERIOD_NS / 2);
-    partner.send(partner.fault(0, 120));
+    local_fault_at(fault_first, 60);
     for (int waited = 0; waited < 400 && down_word < 0; waited++) begin
       env.cycles(1);
       if (!env.cfg.link_up) down_word = env.model.link_change_cycle;
