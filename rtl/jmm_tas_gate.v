@@ -245,6 +245,8 @@ module jmm_tas_gate (
   wire request = csr_gate_change_req && csr_gate_enable && !tas_gate_pending;
   wire change_first = {tas_gate_change_sec, tas_gate_change_ns} <= {restart_sec_q, restart_ns_q};
   wire gate_switch = walk_start[GATE] && change_armed_q[GATE] && csr_gate_enable;
+  // A walker that enters its restart in this cycle is past it, and takes the change now.
+  wire [2:0] restart_still_wait = restart_wait_q & ~walk_start;
 
   // LAG
   // A walker past the lag bound has the running list restarted at its next cycle start after
@@ -502,9 +504,9 @@ module jmm_tas_gate (
             restart_wait_q <= 3'b111;
             change_wait_q  <= 3'b111;
           end else begin
-            arm            <= ~restart_wait_q;
-            change_armed_q <= ~restart_wait_q;
-            change_wait_q  <= restart_wait_q;
+            arm            <= ~restart_still_wait;
+            change_armed_q <= ~restart_still_wait;
+            change_wait_q  <= restart_still_wait;
           end
         end else begin
           arm            <= 3'b111;
