@@ -207,12 +207,13 @@ module jmm_tas_chk #(
   else $error("preemptable first beat presented without start permission");
 
   // EXPRESS WAITING
-  // Pending needs a valid express head whose gate was open, or an express first beat not taken.
+  // Pending needs a valid express head whose gate was open, an express first beat taken in this
+  // cycle, or one taken and not yet passed to the merge.
   a_pending_has_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
     tas_exp_pending |-> (|(eg_tvalid & csr_class_express & $past(
       tas_gate_states
-  ))) || (tas_exp_tvalid && !exp_out_mid_q))
+  ))) || ((|exp_take) && !exp_in_frame_q) || (tas_exp_tvalid && !exp_out_mid_q))
   else $error("express pending without an express frame");
 
   a_pending_first_beat :
