@@ -325,10 +325,8 @@ module jmm_tas #(
 
   // OUTPUTS
   assign eg_tready       = exp_eg_tready | pre_eg_tready;
-  // The express client offers tready outside a frame only in the cycle in which it takes a
-  // first beat. That frame waits from this cycle on, even where eligibility, judged afresh, has
-  // already ended.
-  wire exp_taking_first = !exp_sel_valid && (|exp_eg_tready);
-  assign tas_exp_pending = (|exp_eligible) || exp_taking_first || exp_first_waiting;
+  // A frame waits from the cycle in which its first beat is taken, even where eligibility, judged
+  // afresh in that cycle, has already ended.
+  assign tas_exp_pending = (|exp_eligible) || exp_first_waiting;
 
 endmodule

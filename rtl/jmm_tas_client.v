@@ -9,7 +9,7 @@ module jmm_tas_client (
     output wire [2:0] sel_class,
     output wire [7:0] sel_reserved,  // class whose first beat may be taken in this cycle
     output wire [7:0] sel_tready,
-    output wire sel_first_waiting,
+    output wire sel_first_waiting,  // first beat taken in this cycle or queued, not yet passed on
 
     // EGRESS CLASS STREAMS
     input wire [511:0] eg_tdata,
@@ -156,7 +156,7 @@ module jmm_tas_client (
   assign sel_class         = cur_class_q;
   assign sel_reserved      = (res_valid_q && !cur_valid_q && !took_first_q) ? res_onehot : 8'd0;
   assign sel_tready        = tready;
-  assign sel_first_waiting = queue_valid_q[read_q] && !out_mid_q;
+  assign sel_first_waiting = take_first || (queue_valid_q[read_q] && !out_mid_q);
 
   assign out_tdata         = out_beat[JMM_DATA_W-1:0];
   assign out_tkeep         = out_beat[JMM_DATA_W+:JMM_KEEP_W];
