@@ -216,10 +216,21 @@ module jmm_tas_chk #(
   ))) || ((|exp_take) && !exp_in_frame_q) || (tas_exp_tvalid && !exp_out_mid_q))
   else $error("express pending without an express frame");
 
+  a_pending_first_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|exp_take) && !exp_in_frame_q |-> tas_exp_pending)
+  else $error("express first beat taken without pending");
+
   a_pending_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
     tas_exp_tvalid && !exp_out_mid_q |-> tas_exp_pending)
   else $error("express first beat waiting without pending");
+
+  // Outside a frame the express client is ready only to take a first beat that is at its port.
+  a_exp_first_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !exp_in_frame_q && (|exp_eg_tready) |-> (|(exp_eg_tready & eg_tvalid)))
+  else $error("express client ready outside a frame to a class without a beat");
 
   // A new frame starts only from a class whose gate was open when it was judged, at most two
   // cycles before the take.
