@@ -215,9 +215,12 @@ selector behave: an express frame is announced on ``tas_exp_pending`` one
 cycle after its instant (a) as the interface specification defines it
 (section Express wait), and its first beat is offered in the cycle after the first
 cycle in which both the selector has judged the frame eligible and the merge
-gives start permission. A preemptable first beat may be offered in any cycle
-after one with start permission. The monitor reads only ``xgmii_txd``,
-``xgmii_txc`` and the transmit events.
+gives start permission. ``tas_exp_pending`` stays high from the announcement
+until the merge takes that first beat, so it is high in the cycle in which
+the selector takes the beat at its class port, as the interface
+specification requires (section Start order). A preemptable first beat may
+be offered in any cycle after one with start permission. The monitor reads
+only ``xgmii_txd``, ``xgmii_txc`` and the transmit events.
 
 Properties:
 
@@ -266,7 +269,10 @@ Abstractions:
 * the class selector is the model above, not ``jmm_tas``. Its queue order is
   proved on its own, but its selection latency is taken from the
   specification and not proved. A selector path that offers a first beat
-  earlier than the model would not be covered.
+  earlier than the model, or that lowers ``tas_exp_pending`` while the
+  model holds it, would not be covered. The selector's checker asserts in
+  simulation that ``tas_exp_pending`` is high in every cycle in which an
+  express first beat is taken or waits in the selector's queue.
 
 The proof is bounded. Each job runs the bounded model check to the depth in
 the table below, counted in cycles from reset, and shows only that no

@@ -601,7 +601,7 @@ merge starts the first of these that is allowed:
 An express frame is waiting in cycle c when in cycle c - 1 its first beat
 was valid, its gate open and the frame fit, the preemptable client had not
 selected its class, and the ``CLASS_EXPRESS`` value in force in cycle c maps
-its class to the express client. It also waits from the cycle after the
+its class to the express client. It also waits from the cycle in which the
 express client accepts its first beat until its header is placed. No mPacket
 other than express starts while an express frame is waiting or hold is
 asserted. Hold also keeps a preemptable frame from starting when preemption
@@ -644,11 +644,6 @@ An ``/E/`` ending changes these figures in two cases:
   placed one cycle later. Its ``/S/`` is then in lane 0, 8 cycles after the
   first beat for a preemptable frame and 7 for an express frame, which
   starts as on an idle link.
-
-An express frame whose first beat is accepted in the first cycle in which a
-``CLASS_EXPRESS`` write maps its class to the preemptable client is not
-waiting in that cycle. A paused frame can resume in it, and the express
-header then follows that continuation.
 
 An SMD-V is recognized up to 8 cycles after its ``/T/`` word and the verify
 timer expires within 4 cycles of its nominal time, so the order of a respond

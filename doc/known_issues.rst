@@ -102,13 +102,6 @@ Weaknesses
   ahead again. Each of these can refuse a fitting frame for a few cycles.
 * While ``CLASS_EXPRESS`` changes, a class that the other client has just
   reserved can be held back from a client for one cycle.
-* An express frame accepted in the first cycle in which a ``CLASS_EXPRESS``
-  write maps its class to the preemptable client is not waiting in that
-  cycle, so a paused frame can resume ahead of it (Start order). Probes saw
-  its ``/S/`` 15 or 16 cycles after its first beat and a wait of 13 cycles,
-  within the worst case of Express wait. Counting the express client's
-  selection as waiting would remove the case, and is not done. No test
-  produces it.
 * No test produces the extra cycle of a start after an ``/E/`` that replaces
   the last word by length (Start order). Probes outside the suite measured
   8 and 7 cycles from first beat to ``/S/`` and never more.
