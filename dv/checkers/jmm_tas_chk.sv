@@ -207,11 +207,16 @@ module jmm_tas_chk #(
   else $error("preemptable first beat presented without start permission");
 
   // EXPRESS WAITING
-  // Pending needs a valid express head whose gate was open, an express first beat taken in this
-  // cycle, or one taken and not yet passed to the merge.
+  // Pending needs a first beat valid at an express class whose gate was open, an express first
+  // beat taken in this cycle, or one taken and not yet passed to the merge. A class in the middle
+  // of a frame on either client shows no first beat.
+  wire [7:0] exp_mid = exp_in_frame_q ? 8'd1 << exp_owner_q : 8'd0;
+  wire [7:0] pre_mid = pre_in_frame_q ? 8'd1 << pre_owner_q : 8'd0;
+  wire [7:0] first_valid = eg_tvalid & ~exp_mid & ~pre_mid;
+
   a_pending_has_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tas_exp_pending |-> (|(eg_tvalid & csr_class_express & $past(
+    tas_exp_pending |-> (|(first_valid & csr_class_express & $past(
       tas_gate_states
   ))) || ((|exp_take) && !exp_in_frame_q) || (tas_exp_tvalid && !exp_out_mid_q))
   else $error("express pending without an express frame");
