@@ -588,7 +588,8 @@ module jmm_tas_gate (
       end
 
       // TIME STEP
-      // The walkers stop at once and restart from times computed with the new time.
+      // The walkers stop at once and restart from times computed with the new time. A step in
+      // the cycle of the gate walker's switch finds the new list running and no change pending.
       if (step) begin
         park                <= 3'b111;
         calc_abort          <= 1'b1;
@@ -605,9 +606,9 @@ module jmm_tas_gate (
         step_ns_q           <= tsu_time_ns;
         request_epoch_q     <= tsu_time_sec[0];
         request_ns_q        <= tsu_time_ns;
-        need_restart_q      <= tas_gate_running;
-        tas_gate_restart    <= tas_gate_running;
-        need_change_q       <= tas_gate_pending || request;
+        need_restart_q      <= tas_gate_running || gate_switch;
+        tas_gate_restart    <= tas_gate_running || gate_switch;
+        need_change_q       <= (tas_gate_pending && !gate_switch) || request;
         change_is_request_q <= change_is_request_q || request;
         change_go_q         <= 1'b0;
         change_defer_q      <= 1'b0;
