@@ -346,6 +346,8 @@ module jmm_tas_gate_chk (
     input logic [ 2:0] walk_start,
     input logic [ 2:0] walk_active,
     input logic [ 2:0] change_armed_q,
+    input logic [ 2:0] restart_wait_q,
+    input logic [ 2:0] change_wait_q,
     input logic        gate_switch,
     input logic [ 8:0] pending_holds_q,
     input logic        tas_gate_pending,
@@ -362,6 +364,10 @@ module jmm_tas_gate_chk (
     // START TIME COMPUTATION
     input logic        request,
     input logic        step,
+    input logic        need_change_q,
+    input logic        change_defer_q,
+    input logic        change_go_q,
+    input logic        tas_gate_change_valid,
     input logic        lag_restart,
     input logic        job_start,
     input logic        job_is_change_q,
@@ -444,6 +450,78 @@ module jmm_tas_gate_chk (
   a_switch_while_pending :
   assert property (@(posedge clk) disable iff (!rst_n) gate_switch |-> tas_gate_pending)
   else $error("gate walker switched without a pending change");
+
+  // CHANGE AND RESTART BOOKKEEPING
+  // A walker is left to take the change at its restart only while that restart is still ahead
+  // of it, or the change is never armed there.
+  a_change_waits_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) (change_wait_q & ~restart_wait_q) == 3'b000)
+  else $error("walker waits for the change with no restart ahead");
+
+  a_change_only_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    need_change_q || change_defer_q || change_go_q |-> tas_gate_pending)
+  else $error("change time computed or armed with no change pending");
+
+  // SWITCH WINDOW
+  // Once the change time is known and no step or disable has come since, the gate walker
+  // switches in one of the cycles c_e + 1 to c_e + 4, c_e the first cycle at or after it.
+  // A change that waits for a restart is armed only as the gate walker enters the restart,
+  // and when that is less than 9 cycles before c_e the walker still has to fetch the new
+  // list's entry 0. Such a switch is held to 16 cycles after the arm instead.
+  logic        change_known_q;
+  logic [77:0] change_time_q;
+  logic        change_due_q;
+  logic [ 2:0] change_age_q;  // cycles since c_e
+  logic [ 4:0] change_arm_age_q;  // cycles since the gate walker was armed with a change
+
+  wire change_reached = change_known_q && {tsu_time_sec, tsu_time_ns} >= change_time_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      change_known_q <= 1'b0;
+      change_due_q   <= 1'b0;
+      change_age_q   <= 3'd0;
+    end else if (tsu_time_step || !csr_gate_enable || gate_switch) begin
+      change_known_q <= 1'b0;
+      change_due_q   <= 1'b0;
+    end else if (tas_gate_change_valid) begin
+      change_known_q <= 1'b1;
+      change_time_q  <= {tas_gate_change_sec, tas_gate_change_ns};
+      change_due_q   <= 1'b0;
+    end else if (change_reached && !change_due_q) begin
+      change_due_q <= 1'b1;
+      change_age_q <= 3'd1;
+    end else if (change_due_q && change_age_q != 3'd7) begin
+      change_age_q <= change_age_q + 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) change_arm_age_q <= 5'd31;
+    else if (arm[GATE] && arm_change_q[GATE]) change_arm_age_q <= 5'd0;
+    else if (change_arm_age_q != 5'd31) change_arm_age_q <= change_arm_age_q + 5'd1;
+  end
+
+  wire settled_change = csr_gate_enable && !tsu_time_step;
+
+  a_switch_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gate_switch && change_known_q |-> change_due_q)
+  else $error("gate walker switched before its change time");
+
+  a_switch_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    change_due_q && change_age_q == 3'd4 && change_arm_age_q > 5'd12 && settled_change |->
+      gate_switch)
+  else $error("change time %0d.%09d passed 4 cycles ago and the gate walker has not switched",
+              change_time_q[77:30], change_time_q[29:0]);
+
+  a_switch_after_late_arm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    change_due_q && change_arm_age_q == 5'd16 && settled_change |-> gate_switch)
+  else $error("gate walker not switched 16 cycles after its arm, change time %0d.%09d passed",
+              change_time_q[77:30], change_time_q[29:0]);
 
   a_disabled_parked :
   assert property (@(posedge clk) disable iff (!rst_n) !csr_gate_enable |=> walk_active == 3'b000)
