@@ -202,6 +202,18 @@ Weaknesses
   hold count bound and the order in which the walkers switch, in release 1.0
   and in the reworked gate alike. The minimum interval of the specification is
   derived at the nominal increment, and no test runs the gate at another.
+* When a change waits for the restart after a time step and its change time
+  lies just after the restart, the bank swap can come later than the window of
+  Configuration change. Each walker holds one armed list start, so the gate
+  walker is armed with the change only as it enters the restarted list, and
+  then fetches the new list's entry 0. In ``cover_gate_restarts`` ten swaps
+  came in cycle c_e + 5, 8 cycles after the gate walker was armed with the
+  change. By that path a change time within a cycle of the restart would swap
+  in about c_e + 10, which no test sets up. The hold walker's switch can be
+  late in the same way when its own restart comes just before it, which was
+  not measured. The bound checker holds such a swap to 16 cycles after the
+  arm, and every other swap to the window. Whether the block or the
+  specification changes has not been decided.
 * The gate compares times as plain numbers and does not handle the wrap of
   the seconds from 2^48 - 1 to 0, which comes only after a time set near it.
   In the list cycle that spans the wrap, release 1.0 enters the entries after
