@@ -188,14 +188,16 @@ class jmm_start_order_tests extends jmm_gate_fit_tests;
                          what, egress.signed_text(packets[i].start_cycle - a)));
 
     // RESULT
-    // SMD-E in lane 0, 7 cycles after the first beat or 6 as an express start
-    // on an idle link, then the continuation at the earliest position. Every
+    // SMD-E in lane 0, 6 cycles after the first beat: the gap after class 7
+    // allows an /S/ from A+4, so the wire was free before the class 6 header
+    // is placed in A+2 and the start is on an idle link (Start order). Then the
+    // continuation at the earliest position. Every
     // /S/ is in lane 0 or 4 and the frame takes 76 octets, so (P + 12) is a
     // multiple of 4 at its /T/ and DIC does not move the continuation.
     lead = packets[taken].start_cycle - a;
     check(packets[taken].kind == jmm_mpacket::KIND_EXPRESS && packets[taken].start_lane == 0 &&
-          lead inside {[6 : 7]}, $sformatf(
-          "%s: class 6 frame sent as %s with /S/ in lane %0d of A%s, SMD-E in lane 0 of A+6 or A+7 expected",
+          lead == 6, $sformatf(
+          "%s: class 6 frame sent as %s with /S/ in lane %0d of A%s, SMD-E in lane 0 of A+6 expected",
           what, packets[taken].kind.name(), packets[taken].start_lane, egress.signed_text(lead)));
     resume_octet = packets[taken].end_octet + 12;
     check(packets[taken+1].kind == jmm_mpacket::KIND_CONTINUATION &&
