@@ -1178,14 +1178,24 @@ with eight 200 ns entries that all open the class, a 1500-octet frame fits in
 every cycle. Closes beyond the first two in M can only make the check refuse
 a frame that would fit, never accept one that does not.
 
-At a change whose time t_ch is known at least M ahead, the lookahead walker
-moves to the new list at ``t_ch - M``. Before the first list, the gate
-states of ``GATE_ADMIN_STATES`` play the part of the old list. Otherwise (a
-change time nearer than M, or a restart after a time step) it starts the new list at
-its start time and walks it at least twice as fast as real time for entries
-of the minimum interval until it is M ahead of T again. This is "catching
-up", and it takes at most 2M (10.6 us). Queued closes at or after the new
-list's start are discarded when it starts.
+The lookahead walker enters a new or restarted list in the same way at a
+change, at a restart after a time step and at a restart for lag. With t the
+list's start time (t_ch or the restart time), the walker is given ``t - M``
+when t has been computed, and it enters entry 0 in the first cycle whose time
+is at or after ``t - M``. Until then it stays in the old list. Before the
+first list and while a list waits for its restart after a time step, the gate
+states of ``GATE_ADMIN_STATES`` play the part of the old list. A change that
+waits for a restart (see `Time steps`_) is given to the walker once it has
+entered the restarted list.
+
+When ``t - M`` has passed by the time the walker is given it, or passes before
+the walker has read entry 0 from the list RAM, the walker enters entry 0 as
+soon as it has read it. It then walks the list at least twice as fast as real
+time for entries of the minimum interval until it is M ahead of T again. This
+is "catching up", and it takes at most 2M (10.6 us). A start that is still
+ahead is entered on time with no catching up, after a time step as at a
+change. Queued closes at or after the new list's start are discarded when the
+walker enters it.
 
 The lookahead walker is behind when, in its own shifted time, an entry start
 it has not entered lies one cycle or more before T. It then offers the closes
@@ -1248,13 +1258,13 @@ every case a read that starts 188 cycles or more after the later of w and e
 returns t_ch.
 
 The hold walker switches to the new list at ``t_ch - HOLD_ADVANCE``, the
-gate walker at t_ch, and the lookahead walker at ``t_ch - M`` when t_ch is
-known by then. Each switch happens in the first cycle whose shifted time is
-greater than or equal to the switch time, so a late switch still happens. A
-walker that lags the old list and has not reached its switch time there by
-then drops the old entries it has not entered and switches all the same, at
-most 2 cycles later. At its switch the gate walker loads its hold bit from
-the new list's entry 0 (1 for Set-And-Hold-MAC, else 0), and
+gate walker at t_ch, and the lookahead walker at ``t_ch - M`` or late as
+given in `Fit check`_. Each switch happens in the first cycle whose shifted
+time is greater than or equal to the switch time, so a late switch still
+happens. A walker that lags the old list and has not reached its switch time
+there by then drops the old entries it has not entered and switches all the
+same, at most 2 cycles later. At its switch the gate walker loads its hold
+bit from the new list's entry 0 (1 for Set-And-Hold-MAC, else 0), and
 ``pending_holds`` is set to the number of Set-And-Hold-MAC entries of the
 new list that the hold walker has entered and the gate walker has not, so it
 counts only entries of the new list from then on. The same applies when a
@@ -1287,12 +1297,13 @@ A time set or an offset step, with T_new the first time after the step:
 ``pending_holds`` is cleared at every time step, also while a change is
 pending.
 
-The hold walker restarts ``HOLD_ADVANCE`` before the gate walker, as at a
-change. If the recomputed change time comes first, the new list starts there
-and the old one is not restarted. For a running list, ``GATE_STATUS[2]``
-reads 1 from cycle e + 1 (e as in `Configuration change`_) and 0 again from
-cycle c_e + 2, with c_e the first cycle whose time is at or after the start of
-the restarted list or of a new list, whichever comes first.
+The hold walker restarts ``HOLD_ADVANCE`` before the gate walker and the
+lookahead walker M before it, as at a change. If the recomputed change time
+comes first, the new list starts there and the old one is not restarted. For
+a running list, ``GATE_STATUS[2]`` reads 1 from cycle e + 1 (e as in
+`Configuration change`_) and 0 again from cycle c_e + 2, with c_e the first
+cycle whose time is at or after the start of the restarted list or of a new
+list, whichever comes first.
 
 ``GATE_STATUS[1]`` is set in the cycle in which the first list takes effect,
 the cycle in which ``GATE_STATUS[0]`` clears, and stays set until the gate is
@@ -1315,10 +1326,9 @@ restarted:
   step;
 * until then the walkers go on through the list, and ``GATE_STATUS[2]``
   stays 0;
-* at its restart time (less ``HOLD_ADVANCE`` for the hold walker, less M for
-  the lookahead walker, which then catches up) each walker enters entry 0,
-  dropping the entries of the old cycle it has not entered, in the same way
-  as at a change.
+* at its restart time (less ``HOLD_ADVANCE`` for the hold walker and less M
+  for the lookahead walker) each walker enters entry 0, dropping the entries
+  of the old cycle it has not entered, in the same way as at a change.
 
 No configuration change error is counted. A change requested before the
 restart time replaces the restart in every walker that has not yet entered
