@@ -92,7 +92,8 @@ Weaknesses
   addFragSize (23 to 47 cycles) is exposed (``express_wait_fit_lost``).
 * The fit check refuses some frames that fit, never the reverse. Where the
   lookahead walker does not hold the gates in force until a new or restarted
-  list's start (changes and restarts less than M ahead), the start is
+  list's start (a change less than M ahead, and every restart after a time
+  step with no change pending), the start is
   queued as a close for every class that entry 0 closes, also one already
   closed before it, which can fill the two-entry queue and set the blind
   time. A class that administrative writes open and close again before a
@@ -207,6 +208,17 @@ Weaknesses
   not measured. The bound checker holds such a swap to 16 cycles after the
   arm, and every other swap to the window. Whether the block or the
   specification changes has not been decided.
+* The same path may let the fit check accept a frame that overruns a close.
+  This was found by reading the RTL and has not been run. With a change
+  pending at a time step and its change time less than M after the restart,
+  the gate walker's next event is the end of the restarted entry 0 for about
+  3 cycles after it enters the restart, until it is armed with the change,
+  and no computation bound applies in those cycles. If the lookahead walker
+  is catching up or behind then, the fit check takes that event as the next
+  close, which can be later than a close at the change time.
+  ``cover_gate_restarts`` passes through that window twice with the
+  lookahead walker ahead, which uses the close queue and is safe. No test
+  sets up the combination.
 * The gate compares times as plain numbers and does not handle the wrap of
   the seconds from 2^48 - 1 to 0, which comes only after a time set near it.
   In the list cycle that spans the wrap, release 1.0 enters the entries after
