@@ -241,6 +241,7 @@ module jmm_tas_gate (
   reg catching_q;
   reg clear_fit_q;
   reg [8:0] start_holds_q;  // Set-And-Hold-MAC entries the hold walker entered since its start
+  reg hold_late_q;  // hold walker takes its start after the gate walker's
 
   wire request = csr_gate_change_req && csr_gate_enable && !tas_gate_pending;
   wire change_first = {tas_gate_change_sec, tas_gate_change_ns} <= {restart_sec_q, restart_ns_q};
@@ -362,9 +363,15 @@ module jmm_tas_gate (
 
   // Holds of the new list that the hold walker has entered when the gate walker switches
   wire hold_entered = walk_enter[HOLD] && walk_op[HOLD] == JMM_GCL_OP_HOLD;
+  wire gate_entered_hold = walk_enter[GATE] && walk_op[GATE] == JMM_GCL_OP_HOLD;
   wire [8:0] switch_holds = walk_start[HOLD] ? {8'd0, hold_entered} :
       start_holds_q + {8'd0, hold_entered};
   wire switch_gate_hold = walk_op[GATE] == JMM_GCL_OP_HOLD;
+
+  // A start armed as the walkers enter a restart is read for the gate walker first, so with an
+  // advance under a cycle the hold walker can take it a cycle after the gate walker. It has then
+  // entered no entry of the new list, and its entry 0 is one the gate walker has reached.
+  wire hold_start_armed = (change_armed_q[HOLD] || restart_wait_q[HOLD]) && !walk_start[HOLD];
 
   integer i;
 
@@ -389,6 +396,7 @@ module jmm_tas_gate (
       change_armed_q        <= 3'b000;
       pending_holds_q       <= 9'd0;
       start_holds_q         <= 9'd0;
+      hold_late_q           <= 1'b0;
       lag_busy_q            <= 1'b0;
       catching_q            <= 1'b1;
       clear_fit_q           <= 1'b1;
@@ -552,23 +560,29 @@ module jmm_tas_gate (
       end
 
       // PENDING HOLDS
-      if (walk_enter[HOLD] && walk_op[HOLD] == JMM_GCL_OP_HOLD &&
-          !(walk_enter[GATE] && walk_op[GATE] == JMM_GCL_OP_HOLD && pending_holds_q != 9'd0)) begin
+      // The count is the Set-And-Hold-MAC entries that the hold walker has entered and whose start
+      // the gate walker has not reached. With an advance under a cycle both walkers enter the
+      // same entry in one cycle, which leaves the count as it was.
+      if (hold_entered && !gate_entered_hold && !(walk_start[HOLD] && hold_late_q)) begin
         pending_holds_q <= pending_holds_q + 9'd1;
-      end else if (!(walk_enter[HOLD] && walk_op[HOLD] == JMM_GCL_OP_HOLD) &&
-                   walk_enter[GATE] && walk_op[GATE] == JMM_GCL_OP_HOLD &&
-                   pending_holds_q != 9'd0) begin
+      end else if (!hold_entered && gate_entered_hold && pending_holds_q != 9'd0) begin
         pending_holds_q <= pending_holds_q - 9'd1;
       end
 
       // At a change or a restart for the lag the walkers may have left old entries behind, so
       // the count restarts from the holds the hold walker has entered since its own start.
       if (gate_switch || (walk_start[GATE] && lag_busy_q)) begin
-        pending_holds_q <= (switch_holds > {8'd0, switch_gate_hold}) ?
-            switch_holds - {8'd0, switch_gate_hold} : 9'd0;
+        if (hold_start_armed) begin
+          pending_holds_q <= 9'd0;
+          hold_late_q     <= 1'b1;
+        end else begin
+          pending_holds_q <= (switch_holds > {8'd0, switch_gate_hold}) ?
+              switch_holds - {8'd0, switch_gate_hold} : 9'd0;
+        end
       end
       if (walk_start[HOLD]) begin
         start_holds_q <= {8'd0, hold_entered};
+        hold_late_q   <= 1'b0;
       end else if (hold_entered && start_holds_q != 9'h1FF) begin
         start_holds_q <= start_holds_q + 9'd1;
       end
@@ -597,6 +611,7 @@ module jmm_tas_gate (
         clear_fit_q         <= 1'b1;
         catching_q          <= 1'b1;
         pending_holds_q     <= 9'd0;
+        hold_late_q         <= 1'b0;
         lag_busy_q          <= 1'b0;
         restart_known_q     <= 1'b0;
         restart_wait_q      <= 3'b000;
@@ -625,6 +640,7 @@ module jmm_tas_gate (
         clear_fit_q         <= 1'b1;
         catching_q          <= 1'b1;
         pending_holds_q     <= 9'd0;
+        hold_late_q         <= 1'b0;
         lag_busy_q          <= 1'b0;
         tas_gate_pending    <= 1'b0;
         tas_gate_running    <= 1'b0;
