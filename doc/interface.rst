@@ -617,11 +617,13 @@ its first beat unless an express frame, hold, or a respond or verify request
 arrives meanwhile, in which case it waits for them. The ``/S/`` is then on
 ``xgmii_txd`` 7 cycles after the cycle in which the first beat was accepted
 for a start in lane 0, and 6 cycles after it for a start in lane 4 or an
-express start on an idle link. An express start is on an idle link when, in
-a cycle after the end of the frame or mPacket before it and before the one
-in which its header is placed, the wire was free to take a new ``/S/`` and
-nothing started; its ``/S/`` is then in lane 0. No frame is taken from its
-class port earlier than this, so an express frame always starts within the
+express start on an idle link. An express start is on an idle link when the
+gap of `Inter-packet gap and start lane`_ after the frame or mPacket before
+it already allows an ``/S/`` in lane 0 of the cycle 6 cycles after the first
+beat was accepted; its ``/S/`` is then there. An express frame's ``/S/`` is
+therefore at the earliest position that the gap allows, but not before that
+lane 0, apart from the ``/E/`` cases below. No frame is taken from its class
+port earlier than this, so an express frame always starts within the
 pipeline allowance of the `Fit check`_. A preemptable frame held back by
 express frames, hold, or respond or verify requests that arrive after its
 first beat was accepted can start later than that allowance.
