@@ -62,6 +62,7 @@ package jmm_tb_pkg;
   `include "jmm_egress_tests.svh"
   `include "jmm_fit_model.svh"
   `include "jmm_gate_fit_tests.svh"
+  `include "jmm_hold_tests.svh"
   `include "jmm_review_tests.svh"
   `include "jmm_top_tests.svh"
 endpackage

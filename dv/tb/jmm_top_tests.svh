@@ -21,7 +21,7 @@ class jmm_top_tests;
       default:
       return merge_tests.has_test(name) || time_tests.has_test(name) ||
           jmm_egress_tests::has_test(name) || jmm_gate_fit_tests::has_test(name) ||
-          jmm_review_tests::has_test(name);
+          jmm_hold_tests::has_test(name) || jmm_review_tests::has_test(name);
     endcase
   endfunction
 
@@ -51,6 +51,10 @@ class jmm_top_tests;
       else if (jmm_gate_fit_tests::has_test(name)) begin
         jmm_gate_fit_tests fit_tests = new(env);
         fit_tests.run(name);
+      end
+      else if (jmm_hold_tests::has_test(name)) begin
+        jmm_hold_tests hold_tests = new(env);
+        hold_tests.run(name);
       end
       else if (jmm_review_tests::has_test(name)) begin
         jmm_review_tests review_tests = new(env);
