@@ -9,15 +9,18 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
   localparam int HeldClass = 2;  // presented after hold rises
   localparam int ExpressClass = 5;
   localparam int StartReach = 10;  // cycles before an /S/ in which hold must have been low
-  localparam longint CountPoint = 1000;  // ns into entry 0, a release entry of every list
+  localparam longint CountPoint = 1000;  // ns into a cycle, where every list has hold low
+  localparam longint SwitchPoint = 5000;  // ns into the report list's cycle, in entry 2
 
   // ROUND STATE
   string    round_name;
   longint   round_from;  // first cycle the round's reads are checked
-  longint   switch_cycle;  // c_e of the list start
-  longint   request_done;
+  longint   start_cycle;  // c_e of the first list's start
+  longint   pending_from;  // cycle of the last request
+  longint   switch_cycle;  // c_e of the last switch
   int       reads;
   int       wrong;
+  int       same_cycle_holds;
   int       edge_reads[2];  // reads in the first cycle of a rise and of a fall
   jmm_fit_probe release_probes[$];
   longint   release_ends[$];  // cycle in which the probe's entry ends
@@ -102,6 +105,16 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
     return list;
   endfunction
 
+  // Entry 0 holds, so the gate walker loads a set hold bit at the switch
+  function jmm_gate_list switch_list();
+    jmm_gate_list list = make_list(0, 5400);
+    list.add(8'hF0, JMM_GCL_OP_HOLD, 800);
+    list.add(8'h0F, JMM_GCL_OP_RELEASE, 2000);
+    list.add(8'hE0, JMM_GCL_OP_HOLD, 600);
+    list.add(8'h0F, JMM_GCL_OP_RELEASE, 2000);
+    return list;
+  endfunction
+
   function longint entry_offset(jmm_gate_list list, int index);
     longint offset = 0;
     for (int i = 0; i < index; i++) offset += list.interval[i];
@@ -112,6 +125,7 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
   task short_advance();
     int report_advances[] = '{0, 1, 2, 3, 8, 56, 150, 255};
     int other_advances[] = '{0, 1, 2, 56, 150, 255};
+    int change_advances[] = '{0, 1, 2, 150};
     if (!has_gate) begin
       gate_absent();
       return;
@@ -127,6 +141,8 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
     foreach (report_advances[i]) hold_round(report_list(), report_advances[i], "report list");
     foreach (other_advances[i]) hold_round(consecutive_list(), other_advances[i], "consecutive holds");
     foreach (other_advances[i]) hold_round(short_list(), other_advances[i], "short holds");
+    foreach (change_advances[i])
+      hold_round(report_list(), change_advances[i], "change to a hold entry 0", switch_list());
 
     $display("%s: %0d rounds, %0d status reads (%0d wrong), %0d reads on a hold rise and %0d on a fall, %0d hold entries entered by both walkers in one cycle, %0d non-express starts checked against hold",
              test_name, rounds, total_reads, total_wrong, total_edges[1], total_edges[0],
@@ -163,13 +179,12 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
     return cycle_at(t - advance) == cycle_at(t);
   endfunction
 
-  // A base more than G after the request. Advances of 1 and 2 ns put the
-  // first hold entry where both walkers enter it in one cycle.
-  function longint pick_base(jmm_gate_list list, int advance);
-    longint earliest = now_ns() + 3000;
+  // A base from 'earliest' on. Advances of 1 and 2 ns put the first hold
+  // entry after entry 0 where both walkers enter it in one cycle.
+  function longint pick_base(jmm_gate_list list, int advance, longint earliest);
     longint first_hold = -1;
     foreach (list.op[i])
-    if (list.op[i] == JMM_GCL_OP_HOLD && first_hold < 0) first_hold = entry_offset(list, i);
+    if (i > 0 && list.op[i] == JMM_GCL_OP_HOLD && first_hold < 0) first_hold = entry_offset(list, i);
     if (advance == 1 || advance == 2) begin
       for (int d = 0; d < 256; d++) if (same_cycle(earliest + d + first_hold, advance)) return earliest + d;
       env.fail($sformatf("%s: no base puts both walkers on one cycle at advance %0d", test_name, advance));
@@ -179,23 +194,23 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
 
   // ROUND
   // One list with one advance, from a disabled gate, run for a few cycles
-  // with GATE_STATUS and MM_STATUS read without a break
-  task hold_round(jmm_gate_list list, int advance, string what);
+  // with GATE_STATUS and MM_STATUS read without a break. With 'next', the
+  // list changes to it in the third cycle, which then runs as long.
+  task hold_round(jmm_gate_list list, int advance, string what, jmm_gate_list next = null);
     bit [31:0] value;
     bit [31:0] errors_before;
     bit [31:0] holds_before;
     bit [31:0] holds_after;
     longint first_count;
     longint last_count;
-    longint stop_cycle;
     longint stop_ns;
     longint disable_cycle;
-    int same_cycle_holds = 0;
     int rises;
 
     round_name = $sformatf("%s, advance %0d ns", what, advance);
     reads = 0;
     wrong = 0;
+    same_cycle_holds = 0;
     edge_reads = '{0, 0};
     release_probes.delete();
     release_ends.delete();
@@ -213,8 +228,8 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
                                       test_name, round_name, value, advance));
     fit.hold_advance = advance;
 
-    // List started at a future base
-    list.base = pick_base(list, advance);
+    // First list at a base more than G after the request
+    list.base = pick_base(list, advance, now_ns() + 3000);
     write_list(list);
     env.reg_read(JMM_REG_CNT_GATE_CHANGE_ERRORS, errors_before);
     env.reg_write(JMM_REG_IRQ_STATUS, 32'h1 << JMM_IRQ_GATE_CHANGE);
@@ -223,21 +238,39 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
     hold_model.hold_advance = advance;
     void'(hold_model.begin_segment(apb.complete_cycle + 1, AdminStates, 0));
     request();
-    request_done = apb.complete_cycle;
+    pending_from = request_cycle;
+    round_from = request_cycle + 3;
     stop_ns = change_at + ListCycles * list.cycle_time + CountPoint;
     hold_model.change(list, change_at, stop_ns + list.cycle_time, 1);
     check(change_at == list.base, $sformatf("%s, %s: change at %0d ns for a base of %0d ns",
                                             test_name, round_name, change_at, list.base));
-    switch_cycle = cycle_at(change_at);
-    stop_cycle = cycle_at(stop_ns);
-    round_from = request_done + 3;
+    start_cycle = cycle_at(change_at);
+    switch_cycle = start_cycle;
+    count_walkers(list, change_at, next == null ? stop_ns : change_at + 2 * list.cycle_time + SwitchPoint,
+                  advance);
+    place_probes(list, advance, next == null ? ListCycles : 2, 0);
 
-    for (int k = 0; k < ListCycles; k++)
-    foreach (list.op[i])
-    if (list.op[i] == JMM_GCL_OP_HOLD &&
-        same_cycle(change_at + k * list.cycle_time + entry_offset(list, i), advance))
-      same_cycle_holds++;
-    same_cycle_total += same_cycle_holds;
+    // Hold and gates read to the end of the last list cycle
+    count_read(holds_before, first_count);
+    sample_until(switch_cycle + 40);
+    list_running(list, errors_before);
+    if (next != null) begin
+      sample_until(cycle_at(change_at + list.cycle_time));
+      next.base = pick_base(next, advance, change_at + 2 * list.cycle_time + SwitchPoint);
+      write_list(next);
+      env.reg_write(JMM_REG_IRQ_STATUS, 32'h1 << JMM_IRQ_GATE_CHANGE);
+      request();
+      pending_from = request_cycle;
+      stop_ns = change_at + ListCycles * next.cycle_time + CountPoint;
+      hold_model.change(next, change_at, stop_ns + next.cycle_time, 0);
+      check(change_at == next.base, $sformatf("%s, %s: change at %0d ns for a base of %0d ns",
+                                              test_name, round_name, change_at, next.base));
+      switch_cycle = cycle_at(change_at);
+      count_walkers(next, change_at, stop_ns, advance);
+      place_probes(next, advance, ListCycles, 1);
+      sample_until(switch_cycle + 40);
+      list_running(next, errors_before);
+    end
     if (advance <= 2)
       check(same_cycle_holds > 0, $sformatf(
             "%s, %s: no hold entry is entered by both walkers in one cycle", test_name, round_name));
@@ -245,13 +278,7 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
       check(same_cycle_holds == 0, $sformatf(
             "%s, %s: %0d hold entries entered by both walkers in one cycle", test_name, round_name,
             same_cycle_holds));
-    place_probes(list, advance);
-
-    // Hold and gates read to the end of the last list cycle
-    count_read(holds_before, first_count);
-    sample_until(switch_cycle + 40);
-    list_running(list, errors_before);
-    sample_until(stop_cycle);
+    sample_until(cycle_at(stop_ns));
     count_read(holds_after, last_count);
     rises = hold_model.hold_rises(first_count, last_count);
     check(rises > 0, $sformatf("%s, %s: the list never raises hold", test_name, round_name));
@@ -275,7 +302,17 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
     total_wrong += wrong;
     total_edges[0] += edge_reads[0];
     total_edges[1] += edge_reads[1];
+    same_cycle_total += same_cycle_holds;
   endtask
+
+  // Hold entries of a list started at t0 that both walkers enter in one cycle before t1
+  function void count_walkers(jmm_gate_list list, longint t0, longint t1, int advance);
+    for (longint start = t0; start < t1; start += list.cycle_time)
+    foreach (list.op[i])
+    if (list.op[i] == JMM_GCL_OP_HOLD && start + entry_offset(list, i) < t1 &&
+        same_cycle(start + entry_offset(list, i), advance))
+      same_cycle_holds++;
+  endfunction
 
   // Set-up: the list took effect as a first list, with no change error
   task list_running(jmm_gate_list list, bit [31:0] errors_before);
@@ -301,9 +338,9 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
   // A preemptable frame in every long release entry, an express frame in
   // every long hold entry, and with an advance of 100 ns or more a short
   // preemptable frame that still fits but is presented after hold rises.
-  task place_probes(jmm_gate_list list, int advance);
+  task place_probes(jmm_gate_list list, int advance, int cycles, bit after_change);
     int entries = list.length();
-    for (int k = 0; k < ListCycles; k++) begin
+    for (int k = 0; k < cycles; k++) begin
       longint cycle_start = change_at + k * list.cycle_time;
       for (int i = 0; i < entries; i++) begin
         longint t = cycle_start + entry_offset(list, i);
@@ -325,7 +362,8 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
           express_probes.push_back(p);
           express_ends.push_back(cycle_at(t_end));
         end
-        if (list.op[i] == JMM_GCL_OP_HOLD && advance >= 100 && list.op[previous] != JMM_GCL_OP_HOLD &&
+        if (list.op[i] == JMM_GCL_OP_HOLD && advance >= 100 && !(after_change && k == 0 && i == 0) &&
+            list.op[previous] != JMM_GCL_OP_HOLD &&
             list.gates[previous][HeldClass] && !list.gates[i][HeldClass] &&
             list.interval[previous] >= advance + 600)
           held_probe(t, advance, i);
@@ -413,19 +451,22 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
       if (hold >= 0 && hold != hold_model.hold_at(a - 1)) edge_reads[hold]++;
       index = hold_model.index_at(a);
       if (mm) begin
-        if (value[6] != hold[0])
+        if (hold >= 0 && value[6] != hold[0])
           wrong_read("MM_STATUS", value, a, $sformatf("hold %0d expected", hold));
         continue;
       end
-      if (value[3] != hold[0] || value[15:8] != hold_model.gates_at(a))
+      if ((hold >= 0 && value[3] != hold[0]) || value[15:8] != hold_model.gates_at(a))
         wrong_read("GATE_STATUS", value, a, $sformatf(
                    "hold %0d and gates %02h expected", hold, hold_model.gates_at(a)));
-      else if (a > switch_cycle && index >= 0 && value[23:16] != 8'(index))
+      else if (a > start_cycle && index >= 0 && value[23:16] != 8'(index))
         wrong_read("GATE_STATUS", value, a, $sformatf("entry %0d expected", index));
-      else if (a <= switch_cycle && value[2:0] != 3'b001)
-        wrong_read("GATE_STATUS", value, a, "[2:0] 001 expected before the list start");
-      else if (a > switch_cycle + 4 && value[2:0] != 3'b010)
-        wrong_read("GATE_STATUS", value, a, "[2:0] 010 expected once the list runs");
+      else if ((a <= start_cycle || a > start_cycle + 4) && value[1] != (a > start_cycle))
+        wrong_read("GATE_STATUS", value, a, $sformatf("[1] %0d expected", a > start_cycle));
+      else if ((a <= switch_cycle || a > switch_cycle + 4) && a > pending_from + 2 &&
+               value[0] != (a <= switch_cycle))
+        wrong_read("GATE_STATUS", value, a, $sformatf("[0] %0d expected", a <= switch_cycle));
+      else if (value[2])
+        wrong_read("GATE_STATUS", value, a, "[2] 0 expected, no time step");
     end
   endtask
 
