@@ -237,11 +237,10 @@ module jmm_tas_gate (
   reg change_look_borrow_q;
   reg change_look_early_q;
   reg [29:0] change_look_ns_q;
-  reg [8:0] pending_holds_q;
+  reg [9:0] pending_holds_q;  // two's complement, below zero while the gate walker is ahead
   reg catching_q;
   reg clear_fit_q;
   reg [8:0] start_holds_q;  // Set-And-Hold-MAC entries the hold walker entered since its start
-  reg hold_late_q;  // hold walker takes its start after the gate walker's
 
   wire request = csr_gate_change_req && csr_gate_enable && !tas_gate_pending;
   wire change_first = {tas_gate_change_sec, tas_gate_change_ns} <= {restart_sec_q, restart_ns_q};
@@ -361,17 +360,16 @@ module jmm_tas_gate (
     else look_ahead_q <= {look_ahead_q[1:0], walk_ahead[LOOK]};
   end
 
-  // Holds of the new list that the hold walker has entered when the gate walker switches
+  // Holds of the new list that the hold walker has entered when the gate walker switches. A
+  // start armed as the walkers enter a restart is read for the gate walker first, so with an
+  // advance under a cycle the hold walker can take it a cycle after the gate walker, and has
+  // then entered none.
   wire hold_entered = walk_enter[HOLD] && walk_op[HOLD] == JMM_GCL_OP_HOLD;
   wire gate_entered_hold = walk_enter[GATE] && walk_op[GATE] == JMM_GCL_OP_HOLD;
-  wire [8:0] switch_holds = walk_start[HOLD] ? {8'd0, hold_entered} :
-      start_holds_q + {8'd0, hold_entered};
-  wire switch_gate_hold = walk_op[GATE] == JMM_GCL_OP_HOLD;
-
-  // A start armed as the walkers enter a restart is read for the gate walker first, so with an
-  // advance under a cycle the hold walker can take it a cycle after the gate walker. It has then
-  // entered no entry of the new list, and its entry 0 is one the gate walker has reached.
   wire hold_start_armed = (change_armed_q[HOLD] || restart_wait_q[HOLD]) && !walk_start[HOLD];
+  wire [8:0] switch_holds = walk_start[HOLD] ? {8'd0, hold_entered} :
+      hold_start_armed ? 9'd0 : start_holds_q + {8'd0, hold_entered};
+  wire switch_gate_hold = walk_op[GATE] == JMM_GCL_OP_HOLD;
 
   integer i;
 
@@ -394,9 +392,8 @@ module jmm_tas_gate (
       restart_wait_q        <= 3'b000;
       change_wait_q         <= 3'b000;
       change_armed_q        <= 3'b000;
-      pending_holds_q       <= 9'd0;
+      pending_holds_q       <= 10'd0;
       start_holds_q         <= 9'd0;
-      hold_late_q           <= 1'b0;
       lag_busy_q            <= 1'b0;
       catching_q            <= 1'b1;
       clear_fit_q           <= 1'b1;
@@ -560,29 +557,24 @@ module jmm_tas_gate (
       end
 
       // PENDING HOLDS
-      // The count is the Set-And-Hold-MAC entries that the hold walker has entered and whose start
-      // the gate walker has not reached. With an advance under a cycle both walkers enter the
-      // same entry in one cycle, which leaves the count as it was.
-      if (hold_entered && !gate_entered_hold && !(walk_start[HOLD] && hold_late_q)) begin
-        pending_holds_q <= pending_holds_q + 9'd1;
-      end else if (!hold_entered && gate_entered_hold && pending_holds_q != 9'd0) begin
-        pending_holds_q <= pending_holds_q - 9'd1;
+      // The count is the Set-And-Hold-MAC entries that the hold walker has entered less those
+      // the gate walker has entered. Above zero, it is the number whose start the gate walker
+      // has not reached. With an advance under a cycle both walkers can enter an entry in one
+      // cycle, or the gate walker first when the hold walker's read waits behind its own, so
+      // the count goes below zero until the hold walker has caught up.
+      if (hold_entered && !gate_entered_hold) begin
+        pending_holds_q <= pending_holds_q + 10'd1;
+      end else if (!hold_entered && gate_entered_hold) begin
+        pending_holds_q <= pending_holds_q - 10'd1;
       end
 
       // At a change or a restart for the lag the walkers may have left old entries behind, so
       // the count restarts from the holds the hold walker has entered since its own start.
       if (gate_switch || (walk_start[GATE] && lag_busy_q)) begin
-        if (hold_start_armed) begin
-          pending_holds_q <= 9'd0;
-          hold_late_q     <= 1'b1;
-        end else begin
-          pending_holds_q <= (switch_holds > {8'd0, switch_gate_hold}) ?
-              switch_holds - {8'd0, switch_gate_hold} : 9'd0;
-        end
+        pending_holds_q <= {1'b0, switch_holds} - {9'd0, switch_gate_hold};
       end
       if (walk_start[HOLD]) begin
         start_holds_q <= {8'd0, hold_entered};
-        hold_late_q   <= 1'b0;
       end else if (hold_entered && start_holds_q != 9'h1FF) begin
         start_holds_q <= start_holds_q + 9'd1;
       end
@@ -610,8 +602,7 @@ module jmm_tas_gate (
         job_start           <= 1'b0;
         clear_fit_q         <= 1'b1;
         catching_q          <= 1'b1;
-        pending_holds_q     <= 9'd0;
-        hold_late_q         <= 1'b0;
+        pending_holds_q     <= 10'd0;
         lag_busy_q          <= 1'b0;
         restart_known_q     <= 1'b0;
         restart_wait_q      <= 3'b000;
@@ -639,8 +630,7 @@ module jmm_tas_gate (
         job_start           <= 1'b0;
         clear_fit_q         <= 1'b1;
         catching_q          <= 1'b1;
-        pending_holds_q     <= 9'd0;
-        hold_late_q         <= 1'b0;
+        pending_holds_q     <= 10'd0;
         lag_busy_q          <= 1'b0;
         tas_gate_pending    <= 1'b0;
         tas_gate_running    <= 1'b0;
@@ -749,6 +739,6 @@ module jmm_tas_gate (
   assign tas_gate_index = walk_index[GATE];
   // A hold entry just entered by the hold walker counts before the counter has taken it.
   assign gate_hold = csr_gate_enable && ((walk_active[GATE] && walk_hold[GATE]) ||
-      pending_holds_q != 9'd0 || (walk_enter[HOLD] && walk_op[HOLD] == JMM_GCL_OP_HOLD));
+      (!pending_holds_q[9] && (pending_holds_q != 10'd0 || hold_entered)));
 
 endmodule
