@@ -345,11 +345,15 @@ module jmm_tas_gate_chk (
     input logic        csr_gcl_claim,
     input logic [ 2:0] walk_start,
     input logic [ 2:0] walk_active,
+    input logic [ 2:0] walk_enter,
+    input logic [ 1:0] walk_op         [0:2],
+    input logic [ 2:0] walk_hold,
+    input logic        gate_hold,
     input logic [ 2:0] change_armed_q,
     input logic [ 2:0] restart_wait_q,
     input logic [ 2:0] change_wait_q,
     input logic        gate_switch,
-    input logic [ 8:0] pending_holds_q,
+    input logic [ 9:0] pending_holds_q,
     input logic        tas_gate_pending,
     input logic        csr_gate_enable,
     input logic [47:0] tsu_time_sec,
@@ -598,9 +602,77 @@ module jmm_tas_gate_chk (
   else $error("fit check took queued closes while the lookahead walker was late");
 
   // HOLD COUNT
+  // The count goes below zero only while the gate walker is a few entries ahead.
   a_pending_holds_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_holds_q <= 9'd256)
-  else $error("pending hold count out of range");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $signed(pending_holds_q) <= 10'sd256 && $signed(pending_holds_q) >= -10'sd64)
+  else $error("pending hold count %0d out of range", $signed(pending_holds_q));
+
+  // The checker keeps its own count by start times. A Set-And-Hold-MAC entry that the hold walker
+  // enters is pending until the gate walker enters an entry that starts at or after it, and one
+  // whose start the gate walker has already passed is not counted. The hold walker's events lie
+  // HOLD_ADVANCE before the entry start. A time step or a disable clears the count.
+  function automatic logic [78:0] start_key(logic early, logic [47:0] sec, logic [29:0] ns,
+                                            logic [7:0] advance);
+    logic [30:0] sum = {1'b0, ns} + {23'd0, advance};
+    logic [47:0] sec_out = sec;
+    logic early_out = early;
+    if (sum >= 31'd1_000_000_000) begin
+      sum = sum - 31'd1_000_000_000;
+      sec_out = sec + 48'd1;
+      if (early && sec == '1) early_out = 1'b0;
+    end
+    return {!early_out, sec_out, sum[29:0]};
+  endfunction
+
+  logic [78:0] event_key_q     [0:2];  // start of the entry each walker waited for a cycle ago
+  logic [78:0] shadow_holds    [$];
+  logic        gate_reached_valid;
+  logic [78:0] gate_reached;  // start of the last entry the gate walker entered
+
+  always @(posedge clk) begin
+    for (int w = GATE; w <= LOOK; w++)
+    event_key_q[w] <= start_key(walk_ev_early[w], walk_ev_sec[w], walk_ev_ns[w],
+                                w == HOLD ? csr_gate_hold_advance : 8'd0);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_holds.delete();
+      gate_reached_valid = 1'b0;
+    end else begin
+      automatic logic hold_in = walk_enter[HOLD] && walk_op[HOLD] == JMM_GCL_OP_HOLD;
+      automatic logic gate_in = walk_enter[GATE];
+      automatic int count = 0;
+
+      // entries of this cycle
+      if (gate_in) begin
+        while (shadow_holds.size() != 0 && shadow_holds[0] <= event_key_q[GATE])
+        void'(shadow_holds.pop_front());
+        gate_reached_valid = 1'b1;
+        gate_reached = event_key_q[GATE];
+      end
+      if (hold_in && !(gate_reached_valid && event_key_q[HOLD] <= gate_reached))
+        shadow_holds.push_back(event_key_q[HOLD]);
+      count = shadow_holds.size();
+
+      a_hold_pending :
+      assert (!csr_gate_enable ||
+              gate_hold == ((walk_active[GATE] && walk_hold[GATE]) || count != 0))
+      else
+        $error(
+            "hold %0d with %0d Set-And-Hold-MAC entries pending and gate walker hold bit %0d",
+            gate_hold,
+            count,
+            walk_active[GATE] && walk_hold[GATE]
+        );
+
+      if (step || !csr_gate_enable) begin
+        shadow_holds.delete();
+        gate_reached_valid = 1'b0;
+      end
+    end
+  end
 
   // JOB TIMES
   // The request and step times keep one bit of their seconds. The checker keeps them whole, and
