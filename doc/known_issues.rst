@@ -213,7 +213,20 @@ Weaknesses
   late in the same way when its own restart comes just before it, which was
   not measured. The bound checker holds such a swap to 16 cycles after the
   arm, and every other swap to the window. Whether the block or the
-  specification changes has not been decided.
+  specification changes has not been decided. With ``HOLD_ADVANCE`` of 0 to
+  2 ns both walkers are armed in the same cycle and the gate walker's read of
+  entry 0 goes first, so in a probe with the change time up to 26 ns after the
+  restart the hold walker switched one cycle after the gate walker, which the
+  checker reports as a switch out of order. The hold count allows for this
+  and hold followed the Hold rule of the specification in that probe.
+* A hold walker that lags the old list past its own switch drops the old
+  entries it has not entered. If the gate walker, lagging less, then enters a
+  dropped Set-And-Hold-MAC entry before its own switch, the hold count is
+  lower by one for each such entry than the Hold rule defines until the gate
+  walker switches, at most
+  ``HOLD_ADVANCE`` and 2 cycles later. Only entries shorter than the minimum
+  interval can make a walker lag. This was found by reasoning and no test or
+  probe sets it up.
 * The gate compares times as plain numbers and does not handle the wrap of
   the seconds from 2^48 - 1 to 0, which comes only after a time set near it.
   In the list cycle that spans the wrap, release 1.0 enters the entries after
