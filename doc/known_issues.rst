@@ -70,14 +70,6 @@ Proofs and sign-off
   unreachable, which is not proved. The third needs a change or restart less
   than M ahead whose start lies in another second than a queued close, which
   no test sets up.
-* The direct proof of the routed jmm_tas netlist against its RTL
-  (``make eqcheck``, routed part) ended with no answer after 1,362 s (exit 2).
-  On the layout of an earlier RTL of the same gate it was proved in 72 s, and
-  two attempts on the release 1.0 layout gave no answer either. The routed
-  jmm_tas is proved equal to the netlist its layout started from, which is
-  part of the full-size netlist proved equal to the RTL, so the layout is tied
-  to the RTL through that chain. The other six routed units are proved
-  directly.
 
 Weaknesses
 ----------
