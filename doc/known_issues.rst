@@ -95,6 +95,13 @@ Weaknesses
   ahead again. Each of these can refuse a fitting frame for a few cycles.
 * While ``CLASS_EXPRESS`` changes, a class that the other client has just
   reserved can be held back from a client for one cycle.
+* No checker holds every express frame to the ``/S/`` position of Start
+  order (the later of the earliest position that the gap allows and lane 0
+  six cycles after the first beat). ``express_taken_at_fit_end`` checks it
+  for its own frames and ``start_after_error`` accepts 6 or 7 cycles. A
+  probe outside the suite found the rule met by all 22,535 express frames of
+  its sweep (after express, preemptable, cut, continuation, verify and
+  respond mPackets, every end lane, addFragSize 0 only).
 * No test produces the extra cycle of a start after an ``/E/`` that replaces
   the last word by length (Start order). Probes outside the suite measured
   8 and 7 cycles from first beat to ``/S/`` and never more.
