@@ -201,10 +201,12 @@ Weaknesses
   walker is armed with the change only as it enters the restarted list, and
   then fetches the new list's entry 0. In ``cover_gate_restarts`` ten swaps
   came in cycle c_e + 5, 8 cycles after the gate walker was armed with the
-  change. A probe outside the suite with the change time 1 to 3 ns after the
-  restart (``GATE_HOLD_ADVANCE`` 150) read the pending bit still set in
-  c_e + 7 and had an administrative write refused in c_e + 11; the bit was
-  clear by c_e + 13. No test in the suite sets this up. The hold walker's switch can be
+  change. In a probe outside the suite (the restart after a +3851 ns step,
+  ``GATE_HOLD_ADVANCE`` 0, 150 and 255) the last refused administrative
+  write, which marks the swap, came in c_e + 12 for a change time 1 ns after
+  the restart, c_e + 10 for 5 to 7 ns and c_e + 5 for 18 to 20 ns, and in the
+  window from 21 ns on. Gates and registers were right throughout. No test
+  in the suite sets this up. The hold walker's switch can be
   late in the same way when its own restart comes just before it, which was
   not measured. The bound checker holds such a swap to 16 cycles after the
   arm, and every other swap to the window. Whether the block or the

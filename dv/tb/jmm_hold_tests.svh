@@ -66,7 +66,7 @@ class jmm_hold_tests extends jmm_gate_fit_tests;
   endtask
 
   // LISTS
-  // The list of the fault report, hold entries between release entries
+  // Four entries, hold entries between release entries
   function jmm_gate_list report_list();
     jmm_gate_list list = make_list(0, 7600);
     list.add(8'hBF, JMM_GCL_OP_RELEASE, 2200);
