@@ -42,11 +42,15 @@ class jmm_egress_tests;
   // WIRE RESULTS
   // Looked up among the kept packets by the cycle of the frame's /S/ word,
   // so these checks do not depend on the model.
-  function jmm_mpacket packet_of(jmm_frame f);
+  function int packet_index(longint start_cycle);
     foreach (env.scoreboard.packets[i])
-    if (f.wire_start_cycle >= 0 && env.scoreboard.packets[i].start_cycle == f.wire_start_cycle)
-      return env.scoreboard.packets[i];
-    return null;
+    if (start_cycle >= 0 && env.scoreboard.packets[i].start_cycle == start_cycle) return i;
+    return -1;
+  endfunction
+
+  function jmm_mpacket packet_of(jmm_frame f);
+    int i = packet_index(f.wire_start_cycle);
+    return i < 0 ? null : env.scoreboard.packets[i];
   endfunction
 
   function void expect_error_end(jmm_frame f, int octets, string what);

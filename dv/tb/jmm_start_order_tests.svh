@@ -72,12 +72,6 @@ class jmm_start_order_tests extends jmm_gate_fit_tests;
     return cycle_at(close - jmm_fit_model::PipelineNs - jmm_gate_model::wire_ns(ExpressLength) + 1) - 1;
   endfunction
 
-  function int packet_index(longint start_cycle);
-    foreach (env.scoreboard.packets[i])
-    if (start_cycle >= 0 && env.scoreboard.packets[i].start_cycle == start_cycle) return i;
-    return -1;
-  endfunction
-
   task take_round(int afs, bit map_write);
     string what = $sformatf("%s, addFragSize %0d, fit ends in A - 2", test_name, afs);
     int cut_words = WholeWords + 8 * afs;  // past the minimum fragment by the same 11 words
@@ -159,9 +153,9 @@ class jmm_start_order_tests extends jmm_gate_fit_tests;
           egress.signed_text(express.frame.accept_cycle - a)));
 
     packets = env.scoreboard.packets;
-    first = packet_index(paused.frame.wire_start_cycle);
-    cutter = packet_index(cutting.frame.wire_start_cycle);
-    taken = packet_index(express.frame.wire_start_cycle);
+    first = egress.packet_index(paused.frame.wire_start_cycle);
+    cutter = egress.packet_index(cutting.frame.wire_start_cycle);
+    taken = egress.packet_index(express.frame.wire_start_cycle);
     if (first < 0 || cutter != first + 1 || taken < 0 || taken + 1 >= packets.size()) begin
       env.fail($sformatf(
                "%s: class 0 first mPacket at index %0d, class 7 at %0d, class 6 at %0d of %0d packets; class 7 must follow the first mPacket and a packet follow class 6",
